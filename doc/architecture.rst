@@ -1,0 +1,251 @@
+Serenje-PKA architecture
+========================
+
+Serenje-PKA computes ``x^e mod N`` for RSA moduli of 1,024 to 4,096 bits
+in a residue number system (RNS). Numbers are held as 32-bit residues in
+two bases of pseudo-Mersenne moduli plus a redundant channel modulo
+``2^32``, and a Montgomery product is a few elementwise products and two
+base extensions. The residues are spread over a shared array of lanes that
+run one multiply-accumulate per cycle each. Key contexts hold keys, and a
+context's key can be replaced while the others keep signing.
+
+The arithmetic follows "A Multi-layer Recursive Residue Number System"
+(Hollmann, Rietman, de Hoogh, Tolhuizen, Gorissen). We use one layer of
+it, with 32-bit moduli, and leave out its table-lookup construction and its
+8-bit moduli.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+   AXI4-Lite --> host port --> context manager --+--> exponentiation controller
+                  (regs, cmd/cpl queues, irq)    |       (job engine per context)
+                                                 +--> key setup (+ key store)
+                                                 |
+                 job slot 0, job slot 1 <--------+  service slot <-- key setup
+                          \        |         /
+                           base-extension sequencer
+                                   | one lane op per cycle
+                        +----------+-----------+
+                        |  lane array (L lanes) |<-- forward converter <--+
+                        |  adder tree, checks   |--> reverse converter --+
+                        +-----------------------+                        |
+                                                      AXI4 master <------+
+
+Builds
+------
+
+============ ===== ======== =========== ===================== ==========
+build        lanes contexts max bits    classes A             k_max
+============ ===== ======== =========== ===================== ==========
+large        32    16       4,096       4                     129
+small        8     4        2,048       8                     65
+============ ===== ======== =========== ===================== ==========
+
+Channels and classes
+--------------------
+
+Every base modulus is ``2^32 - c`` with ``c`` odd and below 2^12. Only 194
+such values are prime, so the list continues with composites whose prime
+factors are all above 2^12. Two such values differ by less than 2^12, so
+they share no factor and the whole list is pairwise coprime. Left channel
+``i`` takes entry ``2i`` of the list and right channel ``i`` entry
+``2i+1``, so the small build uses a prefix of the large build's channels,
+and all of them are prime. ``scripts/gen_moduli.py`` writes the list, the
+inversion exponents ``phi(m) - 1`` and the constant tables below into
+``rtl/include/sjp_tables.vh``.
+
+Class ``a`` has ``k = L·a + 1`` channels per base, for ``a = 1 … A``. A
+modulus of ``S`` bits uses the smallest class with ``32·L·a >= S``.
+Channel ``i`` sits in lane ``i mod L``, row ``i / L``. Every lane holds
+rows ``0 … a-1`` of a class, and lane 0 also holds row ``a``, the tail
+channel. The tail of class ``a`` is an ordinary row of class ``a+1``, so
+the placement of a channel never depends on the class.
+
+Pseudo-residues
+---------------
+
+A lane result is a 32-bit number congruent to the residue, not the
+residue itself. Values in ``[2^32 - c, 2^32)`` are therefore legal, and a
+residue ``r < c`` usually comes out as ``r + m``. We never reduce fully in
+a product. Every equality test (the bank check and the verify step) first
+makes both sides canonical by subtracting ``m`` once where the value is at
+least ``m``.
+
+The reducer folds a sum ``s`` of up to 72 bits as ``s = h·2^32 + l ≡ h·c
++ l``. Three folds bring it below ``2^32 + 2^13``, and one conditional
+step of ``-2^32 + c`` finishes it. With ``c = 0`` the same hardware
+reduces modulo ``2^32``, which the redundant channel and its partial sums
+use.
+
+The Montgomery product
+----------------------
+
+A product computes ``z ≡ x·y·M^-1 (mod N)`` from ``x`` and ``y`` given in
+both bases and the redundant channel ``m_r = 2^32``. We factor the
+constants so that the large tables depend neither on N nor on the class
+(Section II of the reference, with the redundant modulus of
+Shenoy-Kumaresan for the second extension).
+
+1. ``h = x·y`` in every channel.
+2. ``mu_i = h_i·C_i mod M_i`` with the key constant ``C_i = |-N^-1 (M/M_i)^-1|``.
+3. First extension (approximate). ``s_t = sum_i mu_i·|M_i^-1|_{m_t}`` for
+   every right channel and for ``m_r``, so that ``M·s`` is ``u = sum_i
+   mu_i·M/M_i`` in those channels.
+4. ``xi_j = h_j·A_j + s_j·B_j`` with the class constant ``A_j = |M^-1
+   (M'/M'_j)^-1|`` and the key constant ``B_j = |N (M'/M'_j)^-1|``. The
+   right result is ``z_j = xi_j·|M'/M'_j|``, and the redundant result is
+   ``z_r = h_r·|M^-1| + s_r·N`` modulo ``2^32``, which is exact.
+5. Second extension (exact). ``t_i = sum_j xi_j·|M'_j^-1|_{M_i}`` and
+   ``sigma = sum_j xi_j·|M'_j^-1|_{2^32}``. Then ``q = sigma -
+   z_r·|M'^-1| mod 2^32`` is the exact number of ``M'`` to remove, and
+   ``z_i = |M'|_{M_i}·(t_i - q)``.
+
+Sums of products are accumulated unreduced and reduced once (postponed
+reduction). The matrices ``|M_i^-1|`` modulo every channel of the other
+base do not depend on the class, so one table in each lane serves every
+size.
+
+Bounds
+------
+
+Let ``k`` be the class's channel count and ``delta = max c / (2^32 - max
+c) < 2^-20``. Every channel value is below ``2^32``, so the approximate
+extension gives ``u < k (1 + delta) M``. For inputs ``x, y < (k+2) N`` the
+result ``z = (x y + u N) / M`` satisfies
+
+``z < (k+2)^2 N^2 / M + k (1 + delta) N < (k+2) N``  provided
+``(k+2)^2 N <= M``.
+
+The same bound puts ``z`` below ``M'``, which the exact extension needs,
+and gives ``0 <= q <= k``. Products therefore chain without any correction.
+Conversions give values below ``N``, and the constants ``1`` and ``R2``
+are below ``N``, so every product input in a job is within the bound.
+
+For the largest modulus of class ``a`` (``N = 2^S - 1`` with ``S = 32 L
+a``) we have ``M >= (2^32 - 2^12)^k > 2^{32k} (1 - k 2^-20)`` and
+``(k+2)^2 N < (k+2)^2 2^{32(k-1)}``, so the condition holds when ``(k+2)^2
+< 2^32 (1 - k 2^-20)``. With ``k <= 129`` the left side is at most 17,161,
+so every size of both builds meets it with about 18 bits to spare. The
+result of the final product by one is below ``(k+1) N``, so the reverse
+converter's quotient by N is at most ``k``.
+
+Units
+-----
+
+================== =====================================================
+unit               does
+================== =====================================================
+host port          AXI4-Lite registers, command acceptance, completion
+                   queue, interrupt, and the 64-bit AXI4 master
+context manager    bank slots and their states, pins, commit, abort,
+                   per-context order, completion order, product arbiter
+forward converter  binary words to residues by Horner steps
+lane array         L lanes with MAC, reducer and RAMs, the broadcast bus,
+                   the adder tree and the check units
+sequencer          expands programs into lane operations, three slots,
+                   hazards, the redundant channel
+key setup          table build after reset, key loads, zeroization, and
+                   the key store
+exponentiation     one job engine per context running the ladder
+controller
+reverse converter  mixed-radix conversion, reconstruction, final reduction
+================== =====================================================
+
+Lane operations
+~~~~~~~~~~~~~~~
+
+The sequencer drives every lane with one operation word per cycle. A
+multiply-accumulate takes its first operand from working RAM port 0, from
+the broadcast bus or as ``m - bus``, and its second from working RAM port
+1, the constant RAM, the constant 1, or a choice between port 1 and 1 made
+by a bit of the lane's own inversion exponent. It adds the 64-bit product
+into one of the slot's accumulators. On the last term of a sum the lane
+reduces it and delivers it to the working RAM, the adder tree, the
+constant-write register or the check unit. A constant RAM write is an
+operation of its own, because that RAM has one port. A fence bit asks the
+lane array to report when an operation has fully landed, and the sequencer
+uses it for the barrier between dependent phases.
+
+Extensions
+~~~~~~~~~~
+
+In an extension each lane owns its target rows ``0 … a-1``. The sources
+are broadcast one per cycle from their lanes, and every lane adds the
+source into each of its own targets, so the ordinary targets take ``a·k``
+cycles. The tail target and ``m_r`` would leave lane 0 with extra work, so
+we split them. Every lane sums its own source rows for the tail and for
+``m_r`` (at most ``a+1`` cycles each), and a pipelined adder tree adds the
+L partial sums and reduces them. One extension therefore takes ``a·k +
+2(a+1)`` cycles, 136 for a 2,048-bit key in the large build.
+
+Slots and arbitration
+~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer has two job slots and a service slot, and every lane keeps
+a separate set of ``A+2`` accumulators for each slot. A phase starts only
+when the phase it depends on has left the lane pipeline, and the other
+slots issue meanwhile. The ladder always has two independent products,
+which keep both job slots busy. The context manager grants a free job slot
+to the next context with a product ready, round-robin, so contexts share
+the lanes at product boundaries.
+
+The service slot runs key setup, zeroization and the table build. A credit
+counter in eighths grows by 3 every cycle and saturates at 16. While it is
+positive a ready service operation wins the cycle and pays 8, and in any
+cycle with no ready job operation the service slot issues for free. Key
+setup therefore gets at least 3/8 of the lanes when it has work, and jobs
+keep at least 5/8.
+
+Memories
+~~~~~~~~
+
+Every RAM sits behind a wrapper with its own simulation model.
+
+============= ============ ===================================== =============
+memory        where        holds                                 large build
+============= ============ ===================================== =============
+constant RAM  every lane   matrices, split entries, class and    4,096 × 32
+                           bank vectors
+working RAM   every lane   residue vectors, two reads per cycle  2,048 × 32
+redundant     sequencer    the ``m_r`` word of every vector and  512 × 32
+store                      per-bank scalars
+key store     key setup    binary key material of every bank     12,288 × 64
+============= ============ ===================================== =============
+
+The constant RAM of a lane holds, for each of its own target rows, the
+column of the matrix over all ``k_max`` sources in both directions, the
+split entries of its own source rows for every tail and for ``m_r``, the
+class vectors of its rows, and 16 rows of words per bank.
+
+Key setup
+---------
+
+After reset, key setup clears the key store and every constant RAM word,
+then builds the matrices and split entries on the lanes with Fermat
+inversions, and writes the class vectors from the generated table. The
+block reports READY when this is done.
+
+A KEY_LOAD fetches the blob into the key store and checks its fields. It
+converts N and R2 into residues, computes ``N^-1`` in every left channel
+by exponentiation with the channel's inversion exponent, and forms the
+bank vectors ``C``, ``B``, ``R2`` and ``N^-1`` with elementwise products.
+It then checks the bank. Every left channel must give ``N·N^-1 = 1``, and
+the test value 3 must survive a round trip into and out of Montgomery
+form, which we test without a reverse conversion. The round trip gives
+``v = 3 + j·N`` with a small ``j``, so ``(v - 3)·N^-1`` must be the same
+small integer in every left channel. A wrong R2, or a constant formed from
+it, breaks this with overwhelming probability.
+
+Jobs
+----
+
+RSA_PUBLIC converts the input into N's class, maps it into Montgomery form
+with one product by R2, runs the ladder from the second-highest bit of e,
+and leaves Montgomery form with a product by one. The ladder starts with
+``R0 = x̄`` and ``R1 = x̄²`` and computes two independent products per bit.
+The bit only decides which vector each product writes, so the timing
+depends on the length of e alone. The reverse converter computes the
+mixed-radix digits of the left residues, rebuilds the binary value and
+reduces it into ``[0, N)``.
