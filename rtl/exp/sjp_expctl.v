@@ -1,0 +1,295 @@
+// Exponentiation controller: one job engine per context and the shared
+// front ends to the forward converter (port 0) and the reverse converter.
+// Each front end grants one conversion at a time, round-robin across the
+// contexts that ask, holds the owner until the converter's done and routes
+// that done back. Product requests go straight from each engine to the lane
+// arbiter of the context manager.
+module sjp_expctl (
+    clk,
+    rst_n,
+    job_valid,
+    job_op,
+    job_bank,
+    job_src,
+    job_dst,
+    job_words,
+    job_class,
+    job_ebits,
+    job_e,
+    job_ready,
+    job_done,
+    job_status,
+    job_abort,
+    prod_valid,
+    prod_desc,
+    prod_ready,
+    prod_done,
+    fc_req_valid,
+    fc_req_src_ks,
+    fc_req_src,
+    fc_req_words,
+    fc_req_class,
+    fc_req_vec,
+    fc_req_rs,
+    fc_req_cmp,
+    fc_req_cmp_addr,
+    fc_req_ready,
+    fc_done,
+    fc_below,
+    fc_bus_error,
+    rc_req_valid,
+    rc_req_vec,
+    rc_req_class,
+    rc_req_words,
+    rc_req_n_addr,
+    rc_req_dst,
+    rc_req_ready,
+    rc_done,
+    rc_bus_error,
+    rc_abort
+);
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
+
+  // Each module uses only part of the shared parameter set.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sjp_params.vh"
+  `include "sjp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+
+  // jobs
+  input [CONTEXTS-1:0] job_valid;
+  input [4*CONTEXTS-1:0] job_op;
+  input [BANK_W*CONTEXTS-1:0] job_bank;
+  input [ADDR_W*CONTEXTS-1:0] job_src;
+  input [ADDR_W*CONTEXTS-1:0] job_dst;
+  input [WORDS_W*CONTEXTS-1:0] job_words;
+  input [CLASS_W*CONTEXTS-1:0] job_class;
+  input [7*CONTEXTS-1:0] job_ebits;
+  input [64*CONTEXTS-1:0] job_e;
+  output [CONTEXTS-1:0] job_ready;
+  output [CONTEXTS-1:0] job_done;
+  output [3*CONTEXTS-1:0] job_status;
+  input [CONTEXTS-1:0] job_abort;
+
+  // products
+  output [CONTEXTS-1:0] prod_valid;
+  output [PRG_W*CONTEXTS-1:0] prod_desc;
+  input [CONTEXTS-1:0] prod_ready;
+  input [CONTEXTS-1:0] prod_done;
+
+  // forward converter port 0
+  output reg fc_req_valid;
+  output fc_req_src_ks;
+  output reg [ADDR_W-1:0] fc_req_src;
+  output reg [WORDS_W-1:0] fc_req_words;
+  output reg [CLASS_W-1:0] fc_req_class;
+  output reg [VEC_W-1:0] fc_req_vec;
+  output [RS_W-1:0] fc_req_rs;
+  output fc_req_cmp;
+  output reg [KS_ADDR_W-1:0] fc_req_cmp_addr;
+  input fc_req_ready;
+  input fc_done;
+  input fc_below;
+  input fc_bus_error;
+
+  // reverse converter
+  output reg rc_req_valid;
+  output reg [VEC_W-1:0] rc_req_vec;
+  output reg [CLASS_W-1:0] rc_req_class;
+  output reg [WORDS_W-1:0] rc_req_words;
+  output reg [KS_ADDR_W-1:0] rc_req_n_addr;
+  output reg [ADDR_W-1:0] rc_req_dst;
+  input rc_req_ready;
+  input rc_done;
+  input rc_bus_error;
+  output reg rc_abort;
+
+  // engine side of the front ends
+  wire [CONTEXTS-1:0] exp_abort;
+  wire [CONTEXTS-1:0] exp_fc_request;
+  wire [CONTEXTS-1:0] exp_rc_request;
+  wire [CONTEXTS-1:0] exp_fc_grant;
+  wire [CONTEXTS-1:0] exp_rc_grant;
+  wire [CONTEXTS-1:0] exp_fc_done;
+  wire [CONTEXTS-1:0] exp_rc_done;
+  wire [ADDR_W*CONTEXTS-1:0] exp_src;
+  wire [ADDR_W*CONTEXTS-1:0] exp_dst;
+  wire [WORDS_W*CONTEXTS-1:0] exp_words;
+  wire [CLASS_W*CONTEXTS-1:0] exp_class;
+  wire [KS_ADDR_W*CONTEXTS-1:0] exp_n_addr;
+  wire [VEC_W*CONTEXTS-1:0] exp_in_vec;
+  wire [VEC_W*CONTEXTS-1:0] exp_out_vec;
+
+  // job engines
+  genvar c;
+  generate
+    for (c = 0; c < CONTEXTS; c = c + 1) begin : gen_context
+      sjp_exp_job #(
+          .LANES(LANES),
+          .CONTEXTS(CONTEXTS),
+          .MAX_BITS(MAX_BITS),
+          .CONTEXT(c)
+      ) u_job (
+          .clk(clk),
+          .rst_n(rst_n),
+          .job_valid(job_valid[c]),
+          .job_op(job_op[4*c+:4]),
+          .job_bank(job_bank[BANK_W*c+:BANK_W]),
+          .job_src(job_src[ADDR_W*c+:ADDR_W]),
+          .job_dst(job_dst[ADDR_W*c+:ADDR_W]),
+          .job_words(job_words[WORDS_W*c+:WORDS_W]),
+          .job_class(job_class[CLASS_W*c+:CLASS_W]),
+          .job_ebits(job_ebits[7*c+:7]),
+          .job_e(job_e[64*c+:64]),
+          .job_ready(job_ready[c]),
+          .job_done(job_done[c]),
+          .job_status(job_status[3*c+:3]),
+          .job_abort(job_abort[c]),
+          .exp_abort(exp_abort[c]),
+          .prod_valid(prod_valid[c]),
+          .prod_desc(prod_desc[PRG_W*c+:PRG_W]),
+          .prod_ready(prod_ready[c]),
+          .prod_done(prod_done[c]),
+          .exp_fc_request(exp_fc_request[c]),
+          .exp_fc_grant(exp_fc_grant[c]),
+          .exp_fc_done(exp_fc_done[c]),
+          .exp_fc_below(fc_below),
+          .exp_fc_bus_error(fc_bus_error),
+          .exp_rc_request(exp_rc_request[c]),
+          .exp_rc_grant(exp_rc_grant[c]),
+          .exp_rc_done(exp_rc_done[c]),
+          .exp_rc_bus_error(rc_bus_error),
+          .exp_src(exp_src[ADDR_W*c+:ADDR_W]),
+          .exp_dst(exp_dst[ADDR_W*c+:ADDR_W]),
+          .exp_words(exp_words[WORDS_W*c+:WORDS_W]),
+          .exp_class(exp_class[CLASS_W*c+:CLASS_W]),
+          .exp_n_addr(exp_n_addr[KS_ADDR_W*c+:KS_ADDR_W]),
+          .exp_in_vec(exp_in_vec[VEC_W*c+:VEC_W]),
+          .exp_out_vec(exp_out_vec[VEC_W*c+:VEC_W])
+      );
+    end
+  endgenerate
+
+  // forward converter front end
+  reg fc_busy;
+  reg [CTX_W-1:0] fc_owner;
+  wire fc_free = !fc_busy || fc_done;
+  wire fc_grant_valid;
+  wire [CTX_W-1:0] fc_grant_index;
+  wire [CONTEXTS-1:0] fc_grant;
+  wire fc_take = fc_free && fc_grant_valid;
+
+  sjp_rr_arbiter #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS),
+      .REQUESTERS(CONTEXTS)
+  ) u_fc_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(exp_fc_request),
+      .advance(fc_take),
+      .grant(fc_grant),
+      .grant_valid(fc_grant_valid),
+      .grant_index(fc_grant_index)
+  );
+
+  assign exp_fc_grant = fc_take ? fc_grant : {CONTEXTS{1'b0}};
+  assign exp_fc_done = (fc_busy && fc_done) ? ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << fc_owner) :
+      {CONTEXTS{1'b0}};
+  assign fc_req_src_ks = 1'b0;
+  assign fc_req_cmp = 1'b1;
+  assign fc_req_rs = {{(RS_W - VEC_W) {1'b0}}, fc_req_vec};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_busy <= 1'b0;
+      fc_owner <= {CTX_W{1'b0}};
+      fc_req_valid <= 1'b0;
+      fc_req_src <= {ADDR_W{1'b0}};
+      fc_req_words <= {WORDS_W{1'b0}};
+      fc_req_class <= {CLASS_W{1'b0}};
+      fc_req_vec <= {VEC_W{1'b0}};
+      fc_req_cmp_addr <= {KS_ADDR_W{1'b0}};
+    end else if (fc_take) begin
+      fc_busy <= 1'b1;
+      fc_owner <= fc_grant_index;
+      fc_req_valid <= 1'b1;
+      fc_req_src <= exp_src[ADDR_W*fc_grant_index+:ADDR_W];
+      fc_req_words <= exp_words[WORDS_W*fc_grant_index+:WORDS_W];
+      fc_req_class <= exp_class[CLASS_W*fc_grant_index+:CLASS_W];
+      fc_req_vec <= exp_in_vec[VEC_W*fc_grant_index+:VEC_W];
+      fc_req_cmp_addr <= exp_n_addr[KS_ADDR_W*fc_grant_index+:KS_ADDR_W];
+    end else begin
+      if (fc_done) fc_busy <= 1'b0;
+      if (fc_req_ready) fc_req_valid <= 1'b0;
+    end
+  end
+
+  // reverse converter front end
+  reg rc_busy;
+  reg [CTX_W-1:0] rc_owner;
+  wire rc_free = !rc_busy || rc_done;
+  wire rc_grant_valid;
+  wire [CTX_W-1:0] rc_grant_index;
+  wire [CONTEXTS-1:0] rc_grant;
+  wire rc_take = rc_free && rc_grant_valid;
+
+  sjp_rr_arbiter #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS),
+      .REQUESTERS(CONTEXTS)
+  ) u_rc_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(exp_rc_request),
+      .advance(rc_take),
+      .grant(rc_grant),
+      .grant_valid(rc_grant_valid),
+      .grant_index(rc_grant_index)
+  );
+
+  assign exp_rc_grant = rc_take ? rc_grant : {CONTEXTS{1'b0}};
+  assign exp_rc_done = (rc_busy && rc_done) ? ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << rc_owner) :
+      {CONTEXTS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_busy <= 1'b0;
+      rc_owner <= {CTX_W{1'b0}};
+      rc_req_valid <= 1'b0;
+      rc_req_vec <= {VEC_W{1'b0}};
+      rc_req_class <= {CLASS_W{1'b0}};
+      rc_req_words <= {WORDS_W{1'b0}};
+      rc_req_n_addr <= {KS_ADDR_W{1'b0}};
+      rc_req_dst <= {ADDR_W{1'b0}};
+    end else if (rc_take) begin
+      rc_busy <= 1'b1;
+      rc_owner <= rc_grant_index;
+      rc_req_valid <= 1'b1;
+      rc_req_vec <= exp_out_vec[VEC_W*rc_grant_index+:VEC_W];
+      rc_req_class <= exp_class[CLASS_W*rc_grant_index+:CLASS_W];
+      rc_req_words <= exp_words[WORDS_W*rc_grant_index+:WORDS_W];
+      rc_req_n_addr <= exp_n_addr[KS_ADDR_W*rc_grant_index+:KS_ADDR_W];
+      rc_req_dst <= exp_dst[ADDR_W*rc_grant_index+:ADDR_W];
+    end else begin
+      if (rc_done) rc_busy <= 1'b0;
+      if (rc_req_ready) rc_req_valid <= 1'b0;
+    end
+  end
+
+  // The abort is registered so that rc_abort has no path from job_abort.
+  // A granted engine was not aborted at its grant, so the cycle of delay
+  // only postpones the stop of a conversion that is already running.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rc_abort <= 1'b0;
+    else rc_abort <= rc_busy && !rc_done && exp_abort[rc_owner];
+  end
+
+endmodule
