@@ -1,0 +1,1025 @@
+// Unit testbench of the context manager with stand-ins for key setup,
+// the exponentiation controller and the sequencer job slots.
+`timescale 1ns / 1ps
+module tb_sjp_ctxmgr;
+
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
+
+  `include "sjp_params.vh"
+  `include "sjp_defs.vh"
+
+  localparam QUEUE_DEPTH = 16;
+
+  // outcome requested from the key setup stand-in, in the low bits of CMD_SRC
+  localparam [2:0] WANT_OK = 3'd0;
+  localparam [2:0] WANT_INVALID = 3'd1;
+  localparam [2:0] WANT_BUS_ERROR = 3'd2;
+
+  bit clk = 0;
+  bit rst_n = 0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic ready;
+  logic cmd_valid;
+  wire cmd_ready;
+  logic [TAG_W-1:0] cmd_tag;
+  logic [CTX_W-1:0] cmd_ctx;
+  logic [3:0] cmd_op;
+  logic [31:0] cmd_src;
+  logic [31:0] cmd_dst;
+  wire cpl_valid;
+  logic cpl_ready;
+  wire [TAG_W-1:0] cpl_tag;
+  wire [CTX_W-1:0] cpl_ctx;
+  wire [3:0] cpl_op;
+  wire [2:0] cpl_status;
+  logic abort_valid;
+  logic [CTX_W-1:0] abort_ctx;
+  wire [8*CONTEXTS-1:0] bank_state;
+  wire load_valid;
+  logic load_ready;
+  wire [CTX_W-1:0] load_ctx;
+  wire [BANK_W-1:0] load_bank;
+  wire [31:0] load_addr;
+  logic load_done;
+  logic [2:0] load_status;
+  logic [WORDS_W-1:0] load_words;
+  logic [CLASS_W-1:0] load_class;
+  logic [6:0] load_ebits;
+  logic [63:0] load_e;
+  wire load_abort;
+  wire zero_valid;
+  logic zero_ready;
+  wire [BANK_W-1:0] zero_bank;
+  logic zero_done;
+  wire [CONTEXTS-1:0] job_valid;
+  wire [4*CONTEXTS-1:0] job_op;
+  wire [BANK_W*CONTEXTS-1:0] job_bank;
+  wire [32*CONTEXTS-1:0] job_src;
+  wire [32*CONTEXTS-1:0] job_dst;
+  wire [WORDS_W*CONTEXTS-1:0] job_words;
+  wire [CLASS_W*CONTEXTS-1:0] job_class;
+  wire [7*CONTEXTS-1:0] job_ebits;
+  wire [64*CONTEXTS-1:0] job_e;
+  logic [CONTEXTS-1:0] job_ready;
+  logic [CONTEXTS-1:0] job_done;
+  logic [3*CONTEXTS-1:0] job_status;
+  wire [CONTEXTS-1:0] job_abort;
+  logic [CONTEXTS-1:0] prod_valid;
+  logic [CONTEXTS*PRG_W-1:0] prod_desc;
+  wire [CONTEXTS-1:0] prod_ready;
+  wire [CONTEXTS-1:0] prod_done;
+  wire [1:0] job_prg_valid;
+  wire [2*PRG_W-1:0] job_prg_desc;
+  logic [1:0] job_prg_ready;
+  logic [1:0] job_prg_done;
+
+  sjp_ctxmgr #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready(ready),
+      .cmd_valid(cmd_valid),
+      .cmd_ready(cmd_ready),
+      .cmd_tag(cmd_tag),
+      .cmd_ctx(cmd_ctx),
+      .cmd_op(cmd_op),
+      .cmd_src(cmd_src),
+      .cmd_dst(cmd_dst),
+      .cpl_valid(cpl_valid),
+      .cpl_ready(cpl_ready),
+      .cpl_tag(cpl_tag),
+      .cpl_ctx(cpl_ctx),
+      .cpl_op(cpl_op),
+      .cpl_status(cpl_status),
+      .abort_valid(abort_valid),
+      .abort_ctx(abort_ctx),
+      .bank_state(bank_state),
+      .load_valid(load_valid),
+      .load_ready(load_ready),
+      .load_ctx(load_ctx),
+      .load_bank(load_bank),
+      .load_addr(load_addr),
+      .load_done(load_done),
+      .load_status(load_status),
+      .load_words(load_words),
+      .load_class(load_class),
+      .load_ebits(load_ebits),
+      .load_e(load_e),
+      .load_abort(load_abort),
+      .zero_valid(zero_valid),
+      .zero_ready(zero_ready),
+      .zero_bank(zero_bank),
+      .zero_done(zero_done),
+      .job_valid(job_valid),
+      .job_op(job_op),
+      .job_bank(job_bank),
+      .job_src(job_src),
+      .job_dst(job_dst),
+      .job_words(job_words),
+      .job_class(job_class),
+      .job_ebits(job_ebits),
+      .job_e(job_e),
+      .job_ready(job_ready),
+      .job_done(job_done),
+      .job_status(job_status),
+      .job_abort(job_abort),
+      .prod_valid(prod_valid),
+      .prod_desc(prod_desc),
+      .prod_ready(prod_ready),
+      .prod_done(prod_done),
+      .job_prg_valid(job_prg_valid),
+      .job_prg_desc(job_prg_desc),
+      .job_prg_ready(job_prg_ready),
+      .job_prg_done(job_prg_done)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+
+  function automatic void error(string msg);
+    errors++;
+    if (errors <= 40) $display("%0t ERROR %s", $time, msg);
+  endfunction
+
+  task automatic check_test(string name, int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors - errors_before);
+    end
+  endtask
+
+  // Host side: a list of pushes and aborts, applied in order
+  typedef struct {
+    bit is_abort;
+    logic [CTX_W-1:0] ctx;
+    logic [3:0] op;
+    logic [31:0] src;
+  } host_item_t;
+
+  typedef struct {
+    logic [TAG_W-1:0] tag;
+    logic [3:0] op;
+    logic [31:0] src;
+    int epoch;
+    int serial;
+  } pushed_t;
+
+  host_item_t host_list[$];
+  pushed_t pushed[CONTEXTS][$];
+  int abort_epoch[CONTEXTS];
+  int outstanding = 0;
+  int serial_next = 0;
+  logic [TAG_W-1:0] tag_next = 0;
+  int cpl_ready_percent = 100;
+  int cpl_count = 0;
+
+  // completion records by serial number
+  logic [2:0] status_of[int];
+  int load_started[int];  // serial -> cycle the load went to key setup
+  int job_issued[int];  // serial -> cycle the job went to the controller
+  logic [31:0] job_key[int];  // serial -> key the job ran with
+  int load_finished[int];
+
+  // Reference state per context, advanced at completion in push order
+  logic [31:0] model_active[CONTEXTS];
+  logic [31:0] model_staged[CONTEXTS];
+  bit model_shadow[CONTEXTS];
+
+  // Key setup stand-in
+  int ks_latency_min = 20;
+  int ks_latency_max = 200;
+  int ks_busy = 0;
+  int ks_count;
+  logic [CTX_W-1:0] ks_ctx;
+  logic [BANK_W-1:0] ks_bank;
+  logic [31:0] ks_addr;
+  int ks_serial;
+  int ks_drain;
+  logic [31:0] bank_content[BANKS];
+  int zero_busy = 0;
+  int zero_count;
+  logic [BANK_W-1:0] zero_target;
+  logic [CTX_W-1:0] load_order[$];
+
+  // Controller stand-in
+  int exp_busy[CONTEXTS];
+  int exp_remaining[CONTEXTS];
+  int exp_outstanding[CONTEXTS];
+  int exp_serial[CONTEXTS];
+  logic [31:0] exp_key[CONTEXTS];
+  logic [BANK_W-1:0] exp_bank[CONTEXTS];
+  int exp_tail[CONTEXTS];
+  int prod_count[CONTEXTS];
+  int prod_expected_done[CONTEXTS];
+  int prod_seen_done[CONTEXTS];
+
+  // Sequencer stand-in
+  int seq_busy[2];
+  logic [CTX_W-1:0] seq_ctx[2];
+  int seq_latency_max = 30;
+
+  // Lane arbiter reference
+  int rr_last = CONTEXTS - 1;
+  int grant_count = 0;
+  int cycle = 0;
+
+  // serial lookup from the job address
+  function automatic int serial_of_src(logic [31:0] src);
+    return int'(src[31:8]);
+  endfunction
+
+  // Applying a completion to the reference
+  task automatic on_completion();
+    pushed_t p;
+    int c;
+    bit before_abort;
+    c = int'(cpl_ctx);
+    if (pushed[c].size() == 0) begin
+      error($sformatf("completion on context %0d with nothing outstanding", c));
+      return;
+    end
+    p = pushed[c].pop_front();
+    before_abort = (abort_epoch[c] > p.epoch);
+    status_of[p.serial] = cpl_status;
+    if (cpl_tag !== p.tag || cpl_op !== p.op) begin
+      error($sformatf(
+            "ctx %0d completion tag %0d op %0d, expected tag %0d op %0d",
+            c,
+            cpl_tag,
+            cpl_op,
+            p.tag,
+            p.op
+            ));
+    end
+    case (p.op)
+      OP_KEY_LOAD: begin
+        case (cpl_status)
+          ST_OK: begin
+            if (p.src[2:0] != WANT_OK) error($sformatf("load %0d OK but should fail", p.serial));
+            model_staged[c] = p.src;
+          end
+          ST_ABORTED: begin
+            if (!before_abort) error($sformatf("load %0d ABORTED without abort", p.serial));
+            if (load_started.exists(p.serial)) model_staged[c] = 0;
+          end
+          ST_KEY_INVALID: begin
+            if (p.src[2:0] != WANT_INVALID) error($sformatf("load %0d KEY_INVALID", p.serial));
+            model_staged[c] = 0;
+          end
+          ST_BUS_ERROR: begin
+            if (p.src[2:0] != WANT_BUS_ERROR) error($sformatf("load %0d BUS_ERROR", p.serial));
+            model_staged[c] = 0;
+          end
+          default: error($sformatf("load %0d status %0d", p.serial, cpl_status));
+        endcase
+      end
+      OP_KEY_COMMIT: begin
+        case (cpl_status)
+          ST_OK: begin
+            if (model_staged[c] == 0)
+              error($sformatf("commit %0d OK with nothing staged", p.serial));
+            model_active[c] = model_staged[c];
+            model_staged[c] = 0;
+            model_shadow[c] = !model_shadow[c];
+          end
+          ST_KEY_INVALID: begin
+            if (model_staged[c] != 0)
+              error($sformatf("commit %0d KEY_INVALID with a staged key", p.serial));
+          end
+          ST_ABORTED: begin
+            if (!before_abort) error($sformatf("commit %0d ABORTED without abort", p.serial));
+          end
+          default: error($sformatf("commit %0d status %0d", p.serial, cpl_status));
+        endcase
+      end
+      OP_RSA_PUBLIC: begin
+        case (cpl_status)
+          ST_OK: begin
+            if (!job_key.exists(p.serial)) error($sformatf("job %0d OK but never ran", p.serial));
+            else if (job_key[p.serial] != model_active[c] || model_active[c] == 0)
+              error($sformatf(
+                    "job %0d ran with key %h, expected %h",
+                    p.serial,
+                    job_key[p.serial],
+                    model_active[c]
+                    ));
+          end
+          ST_NO_KEY: begin
+            if (model_active[c] != 0) error($sformatf("job %0d NO_KEY with a key", p.serial));
+          end
+          ST_ABORTED: begin
+            if (!before_abort) error($sformatf("job %0d ABORTED without abort", p.serial));
+            if (job_key.exists(p.serial) && job_key[p.serial] != model_active[c])
+              error($sformatf("aborted job %0d ran with a stale key", p.serial));
+          end
+          default: error($sformatf("job %0d status %0d", p.serial, cpl_status));
+        endcase
+      end
+      default: begin
+        if (!(cpl_status == ST_BAD_COMMAND || (cpl_status == ST_ABORTED && before_abort)))
+          error($sformatf("opcode %0d status %0d", p.op, cpl_status));
+        if (job_issued.exists(p.serial)) error("a bad command reached the controller");
+      end
+    endcase
+  endtask
+
+  // All stand-ins, one clocked process
+  always @(posedge clk) begin
+    host_item_t h;
+    int c;
+    int s;
+    int found;
+    cycle++;
+    if (!rst_n) begin
+      cmd_valid <= 0;
+      abort_valid <= 0;
+      cpl_ready <= 0;
+      load_ready <= 0;
+      load_done <= 0;
+      zero_ready <= 0;
+      zero_done <= 0;
+      job_ready <= '0;
+      job_done <= '0;
+      prod_valid <= '0;
+      job_prg_ready <= 2'b00;
+      job_prg_done <= 2'b00;
+      ks_busy = 0;
+      zero_busy = 0;
+      seq_busy[0] = 0;
+      seq_busy[1] = 0;
+      rr_last = CONTEXTS - 1;
+      for (c = 0; c < CONTEXTS; c++) begin
+        exp_busy[c] = 0;
+        exp_outstanding[c] = 0;
+        prod_expected_done[c] = 0;
+        prod_seen_done[c] = 0;
+      end
+    end else begin
+      // host pushes and aborts
+      abort_valid <= 0;
+      if (cmd_valid && cmd_ready) begin
+        pushed_t p;
+        p.tag = cmd_tag;
+        p.op = cmd_op;
+        p.src = cmd_src;
+        p.epoch = abort_epoch[cmd_ctx];
+        p.serial = serial_of_src(cmd_src);
+        pushed[cmd_ctx].push_back(p);
+        outstanding++;
+        cmd_valid <= 0;
+      end else if (cmd_valid) begin
+        error("push refused with fewer than 16 outstanding");
+      end else if (!abort_valid && host_list.size() > 0) begin
+        h = host_list[0];
+        if (h.is_abort) begin
+          abort_valid <= 1;
+          abort_ctx   <= h.ctx;
+          abort_epoch[h.ctx]++;
+          void'(host_list.pop_front());
+        end else if (outstanding < QUEUE_DEPTH) begin
+          cmd_valid <= 1;
+          cmd_ctx <= h.ctx;
+          cmd_op <= h.op;
+          cmd_src <= {serial_next[23:0], h.src[7:0]};
+          cmd_dst <= 32'h8000_0000 + serial_next;
+          cmd_tag <= tag_next;
+          serial_next++;
+          tag_next++;
+          void'(host_list.pop_front());
+        end
+      end
+
+      // completions
+      if (cpl_valid && cpl_ready) begin
+        on_completion();
+        outstanding--;
+        cpl_count++;
+      end
+      cpl_ready <= ($urandom_range(99) < cpl_ready_percent);
+
+      // key setup: loads
+      load_done <= 0;
+      if (load_valid && load_ready) begin
+        if (ks_busy) error("load accepted while key setup busy");
+        ks_busy = 1;
+        ks_ctx = load_ctx;
+        ks_bank = load_bank;
+        ks_addr = load_addr;
+        ks_serial = serial_of_src(load_addr);
+        ks_count = $urandom_range(ks_latency_max, ks_latency_min);
+        ks_drain = -1;
+        load_started[ks_serial] = cycle;
+        load_order.push_back(load_ctx);
+        if (load_bank[0] != bank_state[load_ctx*8+7])
+          error("load into a slot other than the shadow");
+        for (c = 0; c < CONTEXTS; c++) begin
+          if (exp_busy[c] && exp_bank[c] == load_bank) error("load into a pinned bank");
+        end
+        bank_content[load_bank] = 32'hbad0_0000;
+      end
+      load_ready <= !ks_busy && !(load_valid && load_ready) && ($urandom_range(3) != 0);
+      if (ks_busy == 1) begin
+        if (load_abort && ks_drain < 0) ks_drain = $urandom_range(12, 1);
+        if (ks_drain > 0) ks_drain--;
+        else if (ks_drain < 0 && ks_count > 0) ks_count--;
+        if (ks_drain == 0 || (ks_drain < 0 && ks_count == 0)) begin
+          ks_busy = 0;
+          load_done <= 1;
+          load_words <= 7'd32;
+          load_class <= 4'd1;
+          load_ebits <= 7'd17;
+          load_e <= {32'd0, ks_addr};
+          load_finished[ks_serial] = cycle;
+          if (ks_drain == 0) begin
+            load_status <= ST_ABORTED;
+            bank_content[ks_bank] = 0;
+          end else begin
+            case (ks_addr[2:0])
+              WANT_OK: begin
+                load_status <= ST_OK;
+                bank_content[ks_bank] = ks_addr;
+              end
+              WANT_INVALID: begin
+                load_status <= ST_KEY_INVALID;
+                bank_content[ks_bank] = 0;
+              end
+              default: begin
+                load_status <= ST_BUS_ERROR;
+                bank_content[ks_bank] = 0;
+              end
+            endcase
+          end
+        end
+      end
+
+      // key setup: zeroize
+      zero_done <= 0;
+      if (zero_valid && zero_ready) begin
+        if (zero_busy) error("zeroize accepted while busy");
+        zero_busy   = 1;
+        zero_target = zero_bank;
+        zero_count  = $urandom_range(30, 3);
+        for (c = 0; c < CONTEXTS; c++) begin
+          if (exp_busy[c] && exp_bank[c] == zero_bank) error("zeroize of a pinned bank");
+        end
+        if (bank_state[zero_bank[BANK_W-1:1]*8+zero_bank[0]*4+:3] != BANK_ZEROIZING)
+          error("zeroize of a bank not in ZEROIZING");
+      end
+      zero_ready <= !zero_busy && !(zero_valid && zero_ready) && ($urandom_range(1) != 0);
+      if (zero_busy) begin
+        if (zero_count > 0) zero_count--;
+        else begin
+          zero_busy = 0;
+          bank_content[zero_target] = 0;
+          zero_done <= 1;
+        end
+      end
+
+      // sequencer job slots
+      job_prg_done <= 2'b00;
+      for (s = 0; s < 2; s++) begin
+        if (job_prg_valid[s] && job_prg_ready[s]) begin
+          seq_busy[s] = $urandom_range(seq_latency_max, 3);
+          seq_ctx[s]  = job_prg_desc[s*PRG_W+:CTX_W];
+        end else if (seq_busy[s] > 0) begin
+          seq_busy[s]--;
+          if (seq_busy[s] == 0) begin
+            job_prg_done[s] <= 1'b1;
+            prod_expected_done[seq_ctx[s]]++;
+          end
+        end
+      end
+      job_prg_ready[0] <= (seq_busy[0] == 0) && !(job_prg_valid[0] && job_prg_ready[0]);
+      job_prg_ready[1] <= (seq_busy[1] == 0) && !(job_prg_valid[1] && job_prg_ready[1]);
+
+      // lane arbiter reference: each grant goes to the first waiting context after the last
+      found = 0;
+      for (c = 0; c < CONTEXTS; c++) begin
+        if (prod_ready[c]) begin
+          int expected;
+          found++;
+          if (!prod_valid[c]) error("product granted without valid");
+          expected = -1;
+          for (int o = 1; o <= CONTEXTS; o++) begin
+            if (expected < 0 && prod_valid[(rr_last+o)%CONTEXTS])
+              expected = (rr_last + o) % CONTEXTS;
+          end
+          if (expected != c) error($sformatf("grant to %0d, round-robin expects %0d", c, expected));
+          rr_last = c;
+          grant_count++;
+        end
+      end
+      if (found > 1) error("two grants in one cycle");
+
+      // exponentiation controller, per context
+      job_done <= '0;
+      for (c = 0; c < CONTEXTS; c++) begin
+        if (prod_done[c]) begin
+          prod_seen_done[c]++;
+          if (exp_outstanding[c] == 0) error($sformatf("product done on context %0d, none out", c));
+          else exp_outstanding[c]--;
+          if (exp_busy[c] && bank_content[exp_bank[c]] != exp_key[c])
+            error($sformatf("context %0d bank %0d changed under a running job", c, exp_bank[c]));
+        end
+        if (prod_valid[c] && prod_ready[c]) begin
+          prod_valid[c] <= 1'b0;
+          exp_outstanding[c]++;
+          prod_count[c]++;
+        end
+        if (job_valid[c] && job_ready[c]) begin
+          int serial;
+          serial = serial_of_src(job_src[c*32+:32]);
+          if (exp_busy[c]) error("job accepted while the context runs one");
+          exp_busy[c] = 1;
+          exp_serial[c] = serial;
+          exp_remaining[c] = int'(job_src[c*32+:8]) + 1;
+          exp_bank[c] = job_bank[c*BANK_W+:BANK_W];
+          exp_key[c] = job_e[c*64+:32];
+          exp_tail[c] = $urandom_range(5, 0);
+          job_issued[serial] = cycle;
+          job_key[serial] = exp_key[c];
+          if (job_bank[c*BANK_W+1+:CTX_W] != c) error("job pinned another context's bank");
+          if (bank_content[exp_bank[c]] != exp_key[c] || exp_key[c] == 0)
+            error($sformatf(
+                  "job %0d: bank %0d holds %h, job key %h",
+                  serial,
+                  exp_bank[c],
+                  bank_content[exp_bank[c]],
+                  exp_key[c]
+                  ));
+        end else if (exp_busy[c]) begin
+          if (job_abort[c]) exp_remaining[c] = 0;
+          if (exp_remaining[c] > 0 && !prod_valid[c] && exp_outstanding[c] < 2) begin
+            prod_valid[c] <= 1'b1;
+            prod_desc[c*PRG_W+:PRG_W] <= PRG_W'(c);
+            exp_remaining[c]--;
+          end else if (exp_remaining[c] == 0 && !prod_valid[c] && exp_outstanding[c] == 0 &&
+                       !(prod_valid[c] && prod_ready[c])) begin
+            if (exp_tail[c] > 0) exp_tail[c]--;
+            else begin
+              exp_busy[c] = 0;
+              job_done[c] <= 1'b1;
+              job_status[c*3+:3] <= job_abort[c] ? ST_ABORTED : ST_OK;
+            end
+          end
+        end
+        job_ready[c] <= !exp_busy[c] && !(job_valid[c] && job_ready[c]) && ($urandom_range(2) != 0);
+      end
+    end
+  end
+
+  // Prod done routing: nothing delivered that the sequencer did not finish
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (prod_seen_done[c] > prod_expected_done[c])
+          error($sformatf("context %0d got more product dones than it owns", c));
+      end
+    end
+  end
+
+  // Stimulus helpers
+  task automatic push(int ctx, logic [3:0] op, logic [7:0] low = 8'd0);
+    host_item_t h;
+    h.is_abort = 0;
+    h.ctx = ctx[CTX_W-1:0];
+    h.op = op;
+    h.src = {24'd0, low};
+    host_list.push_back(h);
+  endtask
+
+  task automatic abort(int ctx);
+    host_item_t h;
+    h.is_abort = 1;
+    h.ctx = ctx[CTX_W-1:0];
+    h.op = 0;
+    h.src = 0;
+    host_list.push_back(h);
+  endtask
+
+  task automatic job(int ctx, int products = 4);
+    push(ctx, OP_RSA_PUBLIC, 8'(products - 1));
+  endtask
+
+  task automatic load(int ctx, logic [2:0] want = WANT_OK);
+    push(ctx, OP_KEY_LOAD, {5'd0, want});
+  endtask
+
+  task automatic wait_idle(int limit = 200000);
+    int t;
+    t = 0;
+    while ((host_list.size() > 0 || outstanding > 0 || cmd_valid || ks_busy || zero_busy)
+           && t < limit) begin
+      @(posedge clk);
+      t++;
+    end
+    if (t >= limit) error("timeout waiting for idle");
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic logic [2:0] slot_state_of(int ctx, int slot);
+    return bank_state[ctx*8+slot*4+:3];
+  endfunction
+
+  // After idle every context shows its reference shadow pointer and banks
+  task automatic check_banks();
+    for (int c = 0; c < CONTEXTS; c++) begin
+      int active_slot;
+      if (bank_state[c*8+7] !== model_shadow[c]) error($sformatf("ctx %0d shadow pointer", c));
+      active_slot = model_shadow[c] ? 0 : 1;
+      if (model_active[c] != 0) begin
+        if (slot_state_of(c, active_slot) != BANK_ACTIVE) error($sformatf("ctx %0d not ACTIVE", c));
+        if (bank_content[2*c+active_slot] != model_active[c])
+          error($sformatf("ctx %0d active bank content", c));
+      end else if (slot_state_of(c, active_slot) == BANK_ACTIVE)
+        error($sformatf("ctx %0d ACTIVE without key", c));
+      if (model_staged[c] != 0) begin
+        if (slot_state_of(c, 1 - active_slot) != BANK_READY)
+          error($sformatf("ctx %0d staged key not READY", c));
+      end else if (slot_state_of(c, 1 - active_slot) != BANK_EMPTY)
+        error($sformatf(
+              "ctx %0d shadow slot state %0d, expected EMPTY", c, slot_state_of(c, 1 - active_slot)
+              ));
+      if (slot_state_of(c, 0) == BANK_EMPTY && bank_content[2*c] != 0)
+        error($sformatf("ctx %0d slot 0 EMPTY but not cleared", c));
+      if (slot_state_of(c, 1) == BANK_EMPTY && bank_content[2*c+1] != 0)
+        error($sformatf("ctx %0d slot 1 EMPTY but not cleared", c));
+    end
+  endtask
+
+  function automatic int serial_last();
+    return serial_next - 1;
+  endfunction
+
+  initial begin
+    int e;
+    int s0;
+    int c;
+    ready = 0;
+    for (c = 0; c < CONTEXTS; c++) begin
+      abort_epoch[c] = 0;
+      model_active[c] = 0;
+      model_staged[c] = 0;
+      model_shadow[c] = 1;
+      exp_busy[c] = 0;
+      exp_outstanding[c] = 0;
+      prod_count[c] = 0;
+      prod_expected_done[c] = 0;
+      prod_seen_done[c] = 0;
+    end
+    for (int b = 0; b < BANKS; b++) bank_content[b] = 0;
+    seq_busy[0] = 0;
+    seq_busy[1] = 0;
+    cmd_valid   = 0;
+    abort_valid = 0;
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+
+    // reset state and commands pushed before READY
+    e = errors;
+    for (c = 0; c < CONTEXTS; c++) begin
+      if (bank_state[c*8+:8] !== 8'h80) error($sformatf("ctx %0d bank state after reset", c));
+    end
+    job(0);
+    repeat (60) @(posedge clk);
+    if (cpl_count != 0 || job_valid != 0) error("command ran before READY");
+    ready = 1;
+    wait_idle();
+    if (status_of[0] != ST_NO_KEY) error("job without key not NO_KEY");
+    check_test("reset_and_ready", e);
+
+    // load, commit, jobs
+    e  = errors;
+    s0 = serial_next;
+    load(0);
+    push(0, OP_KEY_COMMIT);
+    job(0);
+    job(0);
+    wait_idle();
+    for (int k = 0; k < 4; k++) if (status_of[s0+k] != ST_OK) error("basic sequence status");
+    check_banks();
+    if (bank_state[7] !== 1'b0) error("shadow pointer did not flip");
+    check_test("load_commit_jobs", e);
+
+    // unknown opcodes and RSA_PRIVATE complete BAD_COMMAND in order
+    e  = errors;
+    s0 = serial_next;
+    push(1, 4'd0);
+    job(1);
+    push(1, OP_RSA_PRIVATE);
+    push(1, 4'd9);
+    push(1, 4'd15);
+    wait_idle();
+    if (status_of[s0] != ST_BAD_COMMAND || status_of[s0+1] != ST_NO_KEY ||
+        status_of[s0+2] != ST_BAD_COMMAND || status_of[s0+3] != ST_BAD_COMMAND ||
+        status_of[s0+4] != ST_BAD_COMMAND)
+      error("bad commands");
+    check_test("bad_command_and_no_key", e);
+
+    // two loads and one commit: the second key wins
+    e  = errors;
+    s0 = serial_next;
+    load(0);
+    load(0);
+    push(0, OP_KEY_COMMIT);
+    job(0);
+    wait_idle();
+    if (job_key[s0+3] != {s0[23:0] + 24'd1, 8'd0})
+      error("two loads: job did not use the second key");
+    check_banks();
+    check_test("two_loads_one_commit", e);
+
+    // failed loads leave the slot EMPTY and a commit then fails
+    e  = errors;
+    s0 = serial_next;
+    load(0, WANT_INVALID);
+    push(0, OP_KEY_COMMIT);
+    load(0, WANT_BUS_ERROR);
+    push(0, OP_KEY_COMMIT);
+    job(0);
+    wait_idle();
+    if (status_of[s0] != ST_KEY_INVALID || status_of[s0+1] != ST_KEY_INVALID ||
+        status_of[s0+2] != ST_BUS_ERROR || status_of[s0+3] != ST_KEY_INVALID ||
+        status_of[s0+4] != ST_OK)
+      error("failed load statuses");
+    check_banks();
+    check_test("failed_loads", e);
+
+    // a second commit with nothing staged fails and keeps the key
+    e  = errors;
+    s0 = serial_next;
+    load(2);
+    push(2, OP_KEY_COMMIT);
+    push(2, OP_KEY_COMMIT);
+    job(2);
+    wait_idle();
+    if (status_of[s0+1] != ST_OK || status_of[s0+2] != ST_KEY_INVALID || status_of[s0+3] != ST_OK)
+      error("double commit");
+    check_banks();
+    check_test("double_commit", e);
+
+    // a slow load holds back neither the jobs nor the commit order
+    e = errors;
+    ks_latency_min = 3000;
+    ks_latency_max = 3000;
+    s0 = serial_next;
+    load(2);
+    job(2, 8);
+    job(2, 8);
+    job(2, 8);
+    push(2, OP_KEY_COMMIT);
+    job(2);
+    wait_idle();
+    ks_latency_min = 20;
+    ks_latency_max = 200;
+    for (int k = 1; k <= 3; k++) begin
+      if (!job_issued.exists(s0 + k) || job_issued[s0+k] >= load_finished[s0])
+        error("job held back by a load");
+      if (job_key[s0+k] == job_key[s0+5]) error("job before the commit used the new key");
+    end
+    if (job_key[s0+5] != {s0[23:0], 8'd0}) error("job after the commit did not use the new key");
+    check_banks();
+    check_test("load_does_not_block_jobs", e);
+
+    // loads of different contexts start oldest first
+    e = errors;
+    ks_latency_min = 400;
+    ks_latency_max = 400;
+    load_order.delete();
+    load(3);
+    load(1);
+    load(CONTEXTS - 1);
+    load(2);
+    wait_idle();
+    ks_latency_min = 20;
+    ks_latency_max = 200;
+    if (load_order.size() != 4 || load_order[0] != 3 || load_order[1] != 1 ||
+        load_order[2] != CONTEXTS - 1 || load_order[3] != 2)
+      error("loads did not start oldest first");
+    check_banks();
+    check_test("load_order_across_contexts", e);
+
+    // commit during a running job, then abort: the swapped commit keeps OK
+    e  = errors;
+    s0 = serial_next;
+    job(1, 16);
+    load(1);
+    push(1, OP_KEY_COMMIT);
+    job(1, 200);
+    job(1);
+    repeat (400) @(posedge clk);
+    abort(1);
+    push(1, OP_KEY_COMMIT);
+    wait_idle();
+    if (status_of[s0] != ST_NO_KEY) error("first job should find no key");
+    s0 = serial_next;
+    load(1);
+    push(1, OP_KEY_COMMIT);
+    job(1, 250);
+    load(1);
+    while (!status_of.exists(
+        s0 + 1
+    ) || !job_issued.exists(
+        s0 + 2
+    ) || !load_finished.exists(
+        s0 + 3
+    ))
+    @(posedge clk);
+    c = bank_state[1*8+7] ? 0 : 1;
+    push(1, OP_KEY_COMMIT);
+    job(1, 2);
+    repeat (50) @(posedge clk);
+    if (slot_state_of(1, c) != BANK_RETIRED) error("old bank not RETIRED while the job holds it");
+    if (status_of.exists(s0 + 2)) error("long job ended too early for the test");
+    abort(1);
+    job(1);
+    wait_idle();
+    if (status_of[s0+2] != ST_ABORTED) error("running job not ABORTED");
+    if (status_of[s0+3] != ST_OK) error("finished load lost its status");
+    if (status_of[s0+4] != ST_OK) error("swapped commit lost its status");
+    if (status_of[s0+5] != ST_ABORTED) error("waiting job not ABORTED");
+    if (job_key[s0+6] != {s0[23:0] + 24'd3, 8'd0}) error("job after abort did not use the new key");
+    check_test("abort_after_swap", e);
+
+    // abort a running load, a waiting job and a waiting commit
+    e = errors;
+    ks_latency_min = 2000;
+    ks_latency_max = 2000;
+    s0 = serial_next;
+    job(2, 100);
+    job(2);
+    load(2);
+    push(2, OP_KEY_COMMIT);
+    repeat (100) @(posedge clk);
+    abort(2);
+    job(2);
+    wait_idle();
+    ks_latency_min = 20;
+    ks_latency_max = 200;
+    if (status_of[s0] != ST_ABORTED || status_of[s0+1] != ST_ABORTED ||
+        status_of[s0+2] != ST_ABORTED || status_of[s0+3] != ST_ABORTED || status_of[s0+4] != ST_OK)
+      error($sformatf(
+            "abort of running load and waiting commands: %0d %0d %0d %0d %0d",
+            status_of[s0],
+            status_of[s0+1],
+            status_of[s0+2],
+            status_of[s0+3],
+            status_of[s0+4]
+            ));
+    if (load_finished[s0+2] - load_started[s0+2] > 200) error("aborted load did not stop");
+    check_banks();
+    check_test("abort_running_load", e);
+
+    // abort of an idle context does nothing; other contexts are untouched
+    e  = errors;
+    s0 = serial_next;
+    job(0, 50);
+    abort(5);
+    job(0);
+    wait_idle();
+    if (status_of[s0] != ST_OK || status_of[s0+1] != ST_OK) error("abort touched another context");
+    check_banks();
+    check_test("abort_idle_context", e);
+
+    // round-robin product grants over every context
+    e = errors;
+    for (c = 0; c < CONTEXTS; c++) begin
+      if (model_active[c] == 0) begin
+        load(c);
+        push(c, OP_KEY_COMMIT);
+      end
+    end
+    wait_idle();
+    for (c = 0; c < CONTEXTS; c++) prod_count[c] = 0;
+    seq_latency_max = 3;
+    for (c = 0; c < CONTEXTS; c++) job(c, 16);
+    wait_idle();
+    seq_latency_max = 30;
+    for (c = 0; c < CONTEXTS; c++) begin
+      if (prod_count[c] != 16) error($sformatf("ctx %0d ran %0d products", c, prod_count[c]));
+    end
+    check_banks();
+    check_test("lane_round_robin", e);
+
+    // a full completion queue holds every completion back and loses none
+    e = errors;
+    cpl_ready_percent = 0;
+    s0 = serial_next;
+    for (int n = 0; n < QUEUE_DEPTH; n++) job(n % CONTEXTS, 2);
+    repeat (3000) @(posedge clk);
+    if (!cpl_valid) error("no completion offered while the queue is stalled");
+    if (outstanding != QUEUE_DEPTH) error($sformatf("%0d outstanding, expected 16", outstanding));
+    cpl_ready_percent = 100;
+    wait_idle();
+    for (int n = 0; n < QUEUE_DEPTH; n++) begin
+      if (!status_of.exists(s0 + n) || status_of[s0+n] != ST_OK)
+        error("stalled job lost or failed");
+    end
+    check_test("completion_backpressure", e);
+
+    // random traffic with aborts and completion backpressure
+    e = errors;
+    cpl_ready_percent = 40;
+    for (int n = 0; n < 3000; n++) begin
+      int r;
+      c = $urandom_range(CONTEXTS - 1);
+      r = $urandom_range(99);
+      if (r < 45) job(c, $urandom_range(6, 1));
+      else if (r < 62) load(c, ($urandom_range(9) == 0) ? WANT_INVALID : WANT_OK);
+      else if (r < 78) push(c, OP_KEY_COMMIT);
+      else if (r < 80) push(c, 4'($urandom_range(15)));
+      else if (r < 83) abort(c);
+      else if (r < 85) load(c, WANT_BUS_ERROR);
+      else job(c, 1);
+      if (host_list.size() > 20) begin
+        while (host_list.size() > 4) @(posedge clk);
+      end
+    end
+    wait_idle(2000000);
+    cpl_ready_percent = 100;
+    check_banks();
+    for (c = 0; c < CONTEXTS; c++) begin
+      if (pushed[c].size() != 0) error($sformatf("ctx %0d lost completions", c));
+      if (prod_seen_done[c] != prod_expected_done[c]) error($sformatf("ctx %0d product dones", c));
+    end
+    begin
+      int histogram[8];
+      foreach (histogram[k]) histogram[k] = 0;
+      foreach (status_of[k]) histogram[status_of[k]]++;
+      $display(
+          "statuses OK %0d ABORTED %0d NO_KEY %0d KEY_INVALID %0d BUS_ERROR %0d BAD %0d, grants %0d",
+          histogram[ST_OK], histogram[ST_ABORTED], histogram[ST_NO_KEY], histogram[ST_KEY_INVALID],
+          histogram[ST_BUS_ERROR], histogram[ST_BAD_COMMAND], grant_count);
+    end
+    check_test("random_traffic", e);
+
+    // reset in mid-traffic, then commands from the first cycle after it
+    e = errors;
+    for (int n = 0; n < 40; n++) begin
+      c = $urandom_range(CONTEXTS - 1);
+      case ($urandom_range(
+          2
+      ))
+        0: job(c, 20);
+        1: load(c);
+        default: push(c, OP_KEY_COMMIT);
+      endcase
+    end
+    repeat (300) @(posedge clk);
+    #1 rst_n = 0;
+    ready = 0;
+    host_list.delete();
+    outstanding = 0;
+    for (c = 0; c < CONTEXTS; c++) begin
+      pushed[c].delete();
+      model_active[c] = 0;
+      model_staged[c] = 0;
+      model_shadow[c] = 1;
+    end
+    for (int b = 0; b < BANKS; b++) bank_content[b] = 0;
+    @(posedge clk);
+    for (c = 0; c < CONTEXTS; c++) begin
+      if (bank_state[c*8+:8] !== 8'h80) error($sformatf("ctx %0d bank state in reset", c));
+    end
+    if (cpl_valid || job_valid != 0 || load_valid || zero_valid || job_prg_valid != 0)
+      error("request offered in reset");
+    @(posedge clk);
+    rst_n <= 1;
+    s0 = serial_next;
+    load(0);
+    push(0, OP_KEY_COMMIT);
+    job(0);
+    job(1);
+    repeat (30) @(posedge clk);
+    ready = 1;
+    wait_idle();
+    if (status_of[s0] != ST_OK || status_of[s0+1] != ST_OK || status_of[s0+2] != ST_OK ||
+        status_of[s0+3] != ST_NO_KEY)
+      error("sequence after reset");
+    check_banks();
+    check_test("reset_mid_traffic", e);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #200_000_000;
+    $display("global timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule
