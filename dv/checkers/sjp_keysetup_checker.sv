@@ -1,0 +1,267 @@
+// Bound assertions of key setup: handshakes, one load at a time, abort and zeroize rules.
+module sjp_keysetup_checker #(
+    parameter LANES = 32,
+    parameter CONTEXTS = 16,
+    parameter MAX_BITS = 4096
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic ready,
+    input logic load_valid,
+    input logic load_ready,
+    input logic load_done,
+    input logic load_abort,
+    input logic zero_valid,
+    input logic zero_ready,
+    input logic zero_done,
+    input logic [4:0] zero_bank,
+    input logic svc_op_valid,
+    input logic svc_op_ready,
+    input logic [511:0] svc_op,
+    input logic svc_fence,
+    input logic svc_prg_valid,
+    input logic svc_prg_ready,
+    input logic [63:0] svc_prg_desc,
+    input logic ks_rs_valid,
+    input logic ks_rs_ready,
+    input logic [15:0] ks_rs_addr,
+    input logic [31:0] ks_rs_data,
+    input logic fc_req_valid,
+    input logic fc_req_ready,
+    input logic [31:0] fc_req_src,
+    input logic fc_req_cmp,
+    input logic rd_req_valid,
+    input logic rd_req_ready,
+    input logic [31:0] rd_req_addr,
+    input logic [7:0] rd_req_words,
+    input logic ks_req_valid,
+    input logic ks_req_ready,
+    input logic [15:0] ks_req_addr,
+    input logic [63:0] ks_req_wdata,
+    input logic load_ks_valid,
+    input logic load_busy,
+    input logic load_prg_pending,
+    input logic load_fc_pending,
+    input logic [1:0] fences_open,
+    input logic [1:0] owner,
+    input logic zero_start,
+    input logic zero_with_cram,
+    input logic zero_busy,
+    input logic zero_finished,
+    input logic [4:0] zero_target
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sjp_params.vh"
+  `include "sjp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [1:0] OWNER_ZERO = 2'd2;
+
+  wire [LOP_W-1:0] op = svc_op[LOP_W-1:0];
+  wire load_accept = load_valid && load_ready;
+  wire zero_accept = zero_valid && zero_ready;
+  wire svc_accept = svc_op_valid && svc_op_ready;
+  wire zero_cwrite = svc_accept && (owner == OWNER_ZERO) && (op[LOP_KIND+:2] == LOP_KIND_CWRITE);
+
+  // open requests
+  logic load_open;
+  logic load_aborted;
+  logic zero_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_open <= 1'b0;
+      load_aborted <= 1'b0;
+      zero_open <= 1'b0;
+    end else begin
+      if (load_accept) load_open <= 1'b1;
+      else if (load_done) load_open <= 1'b0;
+      if (load_accept || load_done) load_aborted <= 1'b0;
+      else if (load_open && load_abort) load_aborted <= 1'b1;
+      if (zero_accept) zero_open <= 1'b1;
+      else if (zero_done) zero_open <= 1'b0;
+    end
+  end
+
+  // zeroize coverage, counted per run
+  int cram_writes;
+  int ks_writes;
+  int rs_writes;
+  int cram_low;
+  int ks_low;
+  int rs_low;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cram_writes <= 0;
+      ks_writes   <= 0;
+      rs_writes   <= 0;
+    end else if (zero_start) begin
+      cram_writes <= 0;
+      ks_writes   <= 0;
+      rs_writes   <= 0;
+    end else if (zero_busy) begin
+      if (zero_cwrite) cram_writes <= cram_writes + 1;
+      if (ks_req_valid && ks_req_ready && ks_req_wdata == 64'd0) ks_writes <= ks_writes + 1;
+      if (ks_rs_valid && ks_rs_ready && ks_rs_data == 32'd0) rs_writes <= rs_writes + 1;
+    end
+  end
+
+  always_comb begin
+    cram_low = CRAM_BANK + int'(zero_target) * BANK_WORDS;
+    ks_low   = zero_with_cram ? int'(zero_target) * KS_BANK_WORDS : 0;
+    rs_low   = zero_with_cram ? RS_BANK_BASE + int'(zero_target) * BANK_SCALARS : RS_BANK_BASE;
+  end
+
+  // handshakes hold their payload
+  a_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      svc_op_valid && !svc_op_ready |=> svc_op_valid && $stable(
+      svc_op
+  ));
+  a_prg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      svc_prg_valid && !svc_prg_ready |=> svc_prg_valid && $stable(
+      svc_prg_desc
+  ));
+  a_rs_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ks_rs_valid && !ks_rs_ready |=> ks_rs_valid && $stable(
+      ks_rs_addr
+  ) && $stable(
+      ks_rs_data
+  ));
+  a_fc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_req_valid && !fc_req_ready |=> fc_req_valid && $stable(
+      fc_req_src
+  ) && $stable(
+      fc_req_cmp
+  ));
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req_addr
+  ) && $stable(
+      rd_req_words
+  ));
+
+  // one load at a time, nothing before ready
+  a_one_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load_accept |-> !load_open && !load_busy);
+  a_load_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> load_open);
+  a_zero_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) zero_done |-> zero_open);
+  a_not_both :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_open && zero_open));
+  a_ready_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (load_accept || zero_accept) |-> ready);
+  a_ready_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |=> ready);
+
+  // an aborted load writes nothing more into the key store
+  a_abort_blocks_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (load_aborted || (load_open && load_abort)) |-> !load_ks_valid);
+
+  // programs and raw ops of the service slot never overlap
+  a_raw_after_program :
+  assert property (@(posedge clk) disable iff (!rst_n) svc_op_valid |-> !load_prg_pending);
+  a_program_after_fences :
+  assert property (@(posedge clk) disable iff (!rst_n) svc_prg_valid |-> fences_open == 2'd0);
+
+  // fences
+  a_fence_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) svc_fence |-> fences_open != 2'd0);
+  a_owner_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) owner != $past(
+      owner
+  ) |-> $past(
+      fences_open
+  ) == 2'd0);
+
+  // write after write: every earlier write into the bank has landed
+  a_zero_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_start |-> !load_busy && !load_prg_pending && !load_fc_pending && fences_open == 2'd0);
+
+  // zeroize writes stay in the bank and cover it
+  a_zero_cram_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_cwrite |-> op[LOP_CWRITE_DATA] == 1'b0 && op[LOP_ALL_LANES] &&
+      int'(op[LOP_CA+:CADDR_W]) >= cram_low && int'(op[LOP_CA+:CADDR_W]) < cram_low + BANK_WORDS);
+  a_zero_ks_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_busy && ks_req_valid && ks_req_wdata == 64'd0 |->
+      int'(ks_req_addr[KS_ADDR_W-1:0]) >= ks_low &&
+      int'(ks_req_addr[KS_ADDR_W-1:0]) < ks_low + (zero_with_cram ? KS_BANK_WORDS : KS_DEPTH));
+  a_zero_rs_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_busy && ks_rs_valid |-> ks_rs_data == 32'd0 && int'(ks_rs_addr[RS_W-1:0]) >= rs_low &&
+      int'(ks_rs_addr[RS_W-1:0]) < rs_low + (zero_with_cram ? BANK_SCALARS : BANKS * BANK_SCALARS));
+  a_zero_covers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_finished |->
+      cram_writes == (zero_with_cram ? BANK_WORDS : 0) &&
+      ks_writes == (zero_with_cram ? KS_BANK_WORDS : KS_DEPTH) &&
+      rs_writes == (zero_with_cram ? BANK_SCALARS : BANKS * BANK_SCALARS));
+
+  // cover points
+  c_load_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) load_done && load_aborted);
+  c_zero_request :
+  cover property (@(posedge clk) disable iff (!rst_n) zero_done);
+
+endmodule
+
+bind sjp_keysetup sjp_keysetup_checker #(
+    .LANES(LANES),
+    .CONTEXTS(CONTEXTS),
+    .MAX_BITS(MAX_BITS)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ready(ready),
+    .load_valid(load_valid),
+    .load_ready(load_ready),
+    .load_done(load_done),
+    .load_abort(load_abort),
+    .zero_valid(zero_valid),
+    .zero_ready(zero_ready),
+    .zero_done(zero_done),
+    .zero_bank(5'(zero_bank)),
+    .svc_op_valid(svc_op_valid),
+    .svc_op_ready(svc_op_ready),
+    .svc_op(512'(svc_op)),
+    .svc_fence(svc_fence),
+    .svc_prg_valid(svc_prg_valid),
+    .svc_prg_ready(svc_prg_ready),
+    .svc_prg_desc(64'(svc_prg_desc)),
+    .ks_rs_valid(ks_rs_valid),
+    .ks_rs_ready(ks_rs_ready),
+    .ks_rs_addr(16'(ks_rs_addr)),
+    .ks_rs_data(ks_rs_data),
+    .fc_req_valid(fc_req_valid),
+    .fc_req_ready(fc_req_ready),
+    .fc_req_src(fc_req_src),
+    .fc_req_cmp(fc_req_cmp),
+    .rd_req_valid(rd_req_valid),
+    .rd_req_ready(rd_req_ready),
+    .rd_req_addr(rd_req_addr),
+    .rd_req_words(8'(rd_req_words)),
+    .ks_req_valid(ks_req_valid),
+    .ks_req_ready(ks_req_ready),
+    .ks_req_addr(16'(ks_req_addr)),
+    .ks_req_wdata(ks_req_wdata),
+    .load_ks_valid(ld_ks_valid),
+    .load_busy(ld_busy),
+    .load_prg_pending(load_engine.prg_pending),
+    .load_fc_pending(load_engine.fc_pending),
+    .fences_open(fences_open),
+    .owner(owner),
+    .zero_start(zero_start),
+    .zero_with_cram(zero_with_cram),
+    .zero_busy(zero_busy),
+    .zero_finished(zero_finished),
+    .zero_target(5'(zero_target))
+);

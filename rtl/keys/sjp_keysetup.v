@@ -1,0 +1,524 @@
+// Key setup control. After reset we clear the key store and the bank scalars
+// while the table engine clears the constant RAMs and builds the channel
+// tables, and report ready when all three are done. Then we serve one request
+// at a time, a bank zeroize ahead of a key load, and a load clears its bank
+// first and again when it fails or is aborted. All service-slot ops, key store
+// writes and redundant-store writes of the unit pass through here.
+module sjp_keysetup (
+    clk,
+    rst_n,
+    ready,
+    load_valid,
+    load_ctx,
+    load_bank,
+    load_addr,
+    load_ready,
+    load_done,
+    load_status,
+    load_words,
+    load_class,
+    load_ebits,
+    load_e,
+    load_abort,
+    zero_valid,
+    zero_bank,
+    zero_ready,
+    zero_done,
+    svc_prg_valid,
+    svc_prg_desc,
+    svc_prg_ready,
+    svc_prg_done,
+    svc_op_valid,
+    svc_op,
+    svc_op_ready,
+    svc_fence,
+    ks_rs_valid,
+    ks_rs_addr,
+    ks_rs_data,
+    ks_rs_ready,
+    check_fail,
+    fc_req_valid,
+    fc_req_src_ks,
+    fc_req_src,
+    fc_req_words,
+    fc_req_class,
+    fc_req_vec,
+    fc_req_rs,
+    fc_req_cmp,
+    fc_req_cmp_addr,
+    fc_req_ready,
+    fc_done,
+    fc_below,
+    fc_bus_error,
+    ks_req_valid,
+    ks_req_write,
+    ks_req_addr,
+    ks_req_wdata,
+    ks_req_ready,
+    rd_req_valid,
+    rd_req_addr,
+    rd_req_words,
+    rd_req_ready,
+    rd_data_valid,
+    rd_data,
+    rd_data_last,
+    rd_data_error,
+    rd_data_ready
+);
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // shared constants, most of them belong to other units
+  `include "sjp_params.vh"
+  `include "sjp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+  output reg ready;
+
+  input load_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the context manager owns the context, the bank names the slot
+  input [CTX_W-1:0] load_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [BANK_W-1:0] load_bank;
+  input [31:0] load_addr;
+  output load_ready;
+  output reg load_done;
+  output reg [2:0] load_status;
+  output [WORDS_W-1:0] load_words;
+  output [CLASS_W-1:0] load_class;
+  output [6:0] load_ebits;
+  output [63:0] load_e;
+  input load_abort;
+
+  input zero_valid;
+  input [BANK_W-1:0] zero_bank;
+  output zero_ready;
+  output reg zero_done;
+
+  output svc_prg_valid;
+  output [PRG_W-1:0] svc_prg_desc;
+  input svc_prg_ready;
+  input svc_prg_done;
+  output svc_op_valid;
+  output reg [LOP_W-1:0] svc_op;
+  input svc_op_ready;
+  input svc_fence;
+  output ks_rs_valid;
+  output [RS_W-1:0] ks_rs_addr;
+  output [31:0] ks_rs_data;
+  input ks_rs_ready;
+  input check_fail;
+
+  output fc_req_valid;
+  output fc_req_src_ks;
+  output [31:0] fc_req_src;
+  output [WORDS_W-1:0] fc_req_words;
+  output [CLASS_W-1:0] fc_req_class;
+  output [VEC_W-1:0] fc_req_vec;
+  output [RS_W-1:0] fc_req_rs;
+  output fc_req_cmp;
+  output [KS_ADDR_W-1:0] fc_req_cmp_addr;
+  input fc_req_ready;
+  input fc_done;
+  input fc_below;
+  input fc_bus_error;
+
+  output ks_req_valid;
+  output ks_req_write;
+  output [KS_ADDR_W-1:0] ks_req_addr;
+  output [63:0] ks_req_wdata;
+  input ks_req_ready;
+
+  output rd_req_valid;
+  output [31:0] rd_req_addr;
+  output [WORDS_W:0] rd_req_words;
+  input rd_req_ready;
+  input rd_data_valid;
+  input [63:0] rd_data;
+  input rd_data_last;
+  input rd_data_error;
+  output rd_data_ready;
+
+  localparam [2:0] ST_RESET = 3'd0;
+  localparam [2:0] ST_INIT = 3'd1;
+  localparam [2:0] ST_IDLE = 3'd2;
+  localparam [2:0] ST_LOAD = 3'd3;
+  localparam [2:0] ST_LOAD_ZERO = 3'd4;
+  localparam [2:0] ST_ZERO = 3'd5;
+  localparam [2:0] ST_LOAD_CLEAR = 3'd6;
+
+  localparam [1:0] OWNER_TABLE = 2'd0;
+  localparam [1:0] OWNER_LOAD = 2'd1;
+  localparam [1:0] OWNER_ZERO = 2'd2;
+
+  localparam KS_BANK_BASE_W = KS_ADDR_W + 1;
+  localparam RS_END_W = RS_W + 1;
+  localparam SCALAR_WORDS = BANKS * BANK_SCALARS;
+
+  reg [2:0] state;
+  reg [1:0] owner;
+  reg [BANK_W-1:0] bank;
+  reg [31:0] load_address;
+  reg load_aborted;
+  reg zero_pending;
+  reg [1:0] fences_open;
+
+  // zeroize engine state
+  reg zero_busy;
+  reg zero_cram_busy;
+  reg zero_cram_wait;
+  reg [CADDR_W-1:0] zero_cram_addr;
+  reg [CADDR_W-1:0] zero_cram_end;
+  reg zero_ks_busy;
+  reg [KS_BANK_BASE_W-1:0] zero_ks_addr;
+  reg [KS_BANK_BASE_W-1:0] zero_ks_end;
+  reg zero_rs_busy;
+  reg [RS_END_W-1:0] zero_rs_addr;
+  reg [RS_END_W-1:0] zero_rs_end;
+  reg zero_start;
+  reg zero_with_cram;
+  reg [BANK_W-1:0] zero_target;
+
+  wire load_accept = load_valid && load_ready;
+  wire zero_accept = zero_valid && zero_ready;
+  wire zero_finished = zero_busy && !zero_cram_busy && !zero_cram_wait && !zero_ks_busy &&
+      !zero_rs_busy;
+
+  assign zero_ready = (state == ST_IDLE) && ready;
+  assign load_ready = (state == ST_IDLE) && ready && !zero_valid;
+
+  // table engine
+  reg table_start;
+  wire table_done;
+  wire table_op_valid;
+  wire [LOP_W-1:0] table_op;
+
+  sjp_keysetup_table #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) table_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tb_start(table_start),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // completion is taken from the done pulse
+      .tb_busy(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .tb_done(table_done),
+      .tb_op_valid(table_op_valid),
+      .tb_op(table_op),
+      .tb_op_ready(svc_op_ready && owner == OWNER_TABLE),
+      .tb_fence(svc_fence && owner == OWNER_TABLE)
+  );
+
+  // load engine
+  reg load_start;
+  wire ld_busy;
+  wire ld_finish;
+  wire [2:0] ld_status;
+  wire ld_op_valid;
+  wire [LOP_W-1:0] ld_op;
+  wire ld_rs_valid;
+  wire [RS_W-1:0] ld_rs_addr;
+  wire [31:0] ld_rs_data;
+  wire ld_ks_valid;
+  wire ld_ks_write;
+  wire [KS_ADDR_W-1:0] ld_ks_addr;
+  wire [63:0] ld_ks_wdata;
+  wire load_owner = (owner == OWNER_LOAD);
+
+  sjp_keysetup_load #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) load_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ld_start(load_start),
+      .ld_bank(bank),
+      .ld_addr(load_address),
+      .ld_abort(load_abort),
+      .ld_busy(ld_busy),
+      .ld_finish(ld_finish),
+      .ld_status(ld_status),
+      .ld_words(load_words),
+      .ld_class(load_class),
+      .ld_ebits(load_ebits),
+      .ld_e(load_e),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_addr(rd_req_addr),
+      .rd_req_words(rd_req_words),
+      .rd_req_ready(rd_req_ready),
+      .rd_data_valid(rd_data_valid),
+      .rd_data(rd_data),
+      .rd_data_last(rd_data_last),
+      .rd_data_error(rd_data_error),
+      .rd_data_ready(rd_data_ready),
+      .ks_req_valid(ld_ks_valid),
+      .ks_req_write(ld_ks_write),
+      .ks_req_addr(ld_ks_addr),
+      .ks_req_wdata(ld_ks_wdata),
+      .ks_req_ready(ks_req_ready && load_owner),
+      .fc_req_valid(fc_req_valid),
+      .fc_req_src_ks(fc_req_src_ks),
+      .fc_req_src(fc_req_src),
+      .fc_req_words(fc_req_words),
+      .fc_req_class(fc_req_class),
+      .fc_req_vec(fc_req_vec),
+      .fc_req_rs(fc_req_rs),
+      .fc_req_cmp(fc_req_cmp),
+      .fc_req_cmp_addr(fc_req_cmp_addr),
+      .fc_req_ready(fc_req_ready),
+      .fc_done(fc_done),
+      .fc_below(fc_below),
+      .fc_bus_error(fc_bus_error),
+      .ld_op_valid(ld_op_valid),
+      .ld_op(ld_op),
+      .ld_op_ready(svc_op_ready && load_owner),
+      .ld_fence(svc_fence && load_owner),
+      .ld_prg_valid(svc_prg_valid),
+      .ld_prg_desc(svc_prg_desc),
+      .ld_prg_ready(svc_prg_ready),
+      .ld_prg_done(svc_prg_done),
+      .ld_rs_valid(ld_rs_valid),
+      .ld_rs_addr(ld_rs_addr),
+      .ld_rs_data(ld_rs_data),
+      .ld_rs_ready(ks_rs_ready && load_owner),
+      .ld_check_fail(check_fail)
+  );
+
+  // zeroize ops: CWRITE zeros over the bank region, the last one fenced
+  wire zero_cram_last = (zero_cram_addr == zero_cram_end);
+  wire zero_op_valid = zero_cram_busy;
+  reg [LOP_W-1:0] zero_op;
+
+  always @(*) begin
+    zero_op = {LOP_W{1'b0}};
+    zero_op[LOP_SLOT+:2] = 2'd2;
+    zero_op[LOP_KIND+:2] = LOP_KIND_CWRITE;
+    zero_op[LOP_ALL_LANES] = 1'b1;
+    zero_op[LOP_FENCE] = zero_cram_last;
+    zero_op[LOP_CA+:CADDR_W] = zero_cram_addr;
+  end
+
+  // service port
+  wire svc_accept = svc_op_valid && svc_op_ready;
+  assign svc_op_valid = (owner == OWNER_TABLE) ? table_op_valid :
+      (owner == OWNER_LOAD) ? ld_op_valid : zero_op_valid;
+
+  always @(*) begin
+    case (owner)
+      OWNER_TABLE: svc_op = table_op;
+      OWNER_LOAD: svc_op = ld_op;
+      default: svc_op = zero_op;
+    endcase
+  end
+
+  // key store and redundant store writes
+  wire zero_owner = (owner == OWNER_ZERO);
+  assign ks_req_valid = zero_ks_busy ? 1'b1 : load_owner && ld_ks_valid;
+  assign ks_req_write = zero_ks_busy ? 1'b1 : ld_ks_write;
+  assign ks_req_addr  = zero_ks_busy ? zero_ks_addr[KS_ADDR_W-1:0] : ld_ks_addr;
+  assign ks_req_wdata = zero_ks_busy ? 64'd0 : ld_ks_wdata;
+  assign ks_rs_valid  = zero_rs_busy ? 1'b1 : load_owner && ld_rs_valid;
+  assign ks_rs_addr   = zero_rs_busy ? zero_rs_addr[RS_W-1:0] : ld_rs_addr;
+  assign ks_rs_data   = zero_rs_busy ? 32'd0 : ld_rs_data;
+
+  // zeroize engine
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_busy <= 1'b0;
+      zero_cram_busy <= 1'b0;
+      zero_cram_wait <= 1'b0;
+      zero_cram_addr <= {CADDR_W{1'b0}};
+      zero_cram_end <= {CADDR_W{1'b0}};
+      zero_ks_busy <= 1'b0;
+      zero_ks_addr <= {KS_BANK_BASE_W{1'b0}};
+      zero_ks_end <= {KS_BANK_BASE_W{1'b0}};
+      zero_rs_busy <= 1'b0;
+      zero_rs_addr <= {RS_END_W{1'b0}};
+      zero_rs_end <= {RS_END_W{1'b0}};
+    end else begin
+      if (zero_start) begin
+        zero_busy <= 1'b1;
+        zero_ks_busy <= 1'b1;
+        zero_rs_busy <= 1'b1;
+        if (zero_with_cram) begin
+          zero_cram_busy <= 1'b1;
+          zero_cram_addr <= CRAM_BANK[CADDR_W-1:0] + zero_target * BANK_WORDS[CADDR_W-1:0];
+          zero_cram_end <= CRAM_BANK[CADDR_W-1:0] + zero_target * BANK_WORDS[CADDR_W-1:0] +
+              BANK_WORDS[CADDR_W-1:0] - 1'b1;
+          zero_ks_addr <= zero_target * KS_BANK_WORDS[KS_BANK_BASE_W-1:0];
+          zero_ks_end <= zero_target * KS_BANK_WORDS[KS_BANK_BASE_W-1:0] +
+              KS_BANK_WORDS[KS_BANK_BASE_W-1:0] - 1'b1;
+          zero_rs_addr <= RS_BANK_BASE[RS_END_W-1:0] + zero_target * BANK_SCALARS[RS_END_W-1:0];
+          zero_rs_end <= RS_BANK_BASE[RS_END_W-1:0] + zero_target * BANK_SCALARS[RS_END_W-1:0] +
+              BANK_SCALARS[RS_END_W-1:0] - 1'b1;
+        end else begin
+          // after reset: every bank of both stores, the table engine clears the RAMs
+          zero_ks_addr <= {KS_BANK_BASE_W{1'b0}};
+          zero_ks_end  <= KS_DEPTH[KS_BANK_BASE_W-1:0] - 1'b1;
+          zero_rs_addr <= RS_BANK_BASE[RS_END_W-1:0];
+          zero_rs_end  <= RS_BANK_BASE[RS_END_W-1:0] + SCALAR_WORDS[RS_END_W-1:0] - 1'b1;
+        end
+      end
+      if (zero_finished) zero_busy <= 1'b0;
+
+      if (zero_cram_busy && svc_accept && zero_owner) begin
+        zero_cram_addr <= zero_cram_addr + 1'b1;
+        if (zero_cram_last) begin
+          zero_cram_busy <= 1'b0;
+          zero_cram_wait <= 1'b1;
+        end
+      end
+      if (zero_cram_wait && svc_fence) zero_cram_wait <= 1'b0;
+
+      if (zero_ks_busy && ks_req_ready) begin
+        zero_ks_addr <= zero_ks_addr + 1'b1;
+        if (zero_ks_addr == zero_ks_end) zero_ks_busy <= 1'b0;
+      end
+      if (zero_rs_busy && ks_rs_ready) begin
+        zero_rs_addr <= zero_rs_addr + 1'b1;
+        if (zero_rs_addr == zero_rs_end) zero_rs_busy <= 1'b0;
+      end
+    end
+  end
+
+  // fences in flight on the service slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fences_open <= 2'd0;
+    else
+      fences_open <= fences_open + ((svc_accept && svc_op[LOP_FENCE]) ? 2'd1 : 2'd0) -
+          (svc_fence ? 2'd1 : 2'd0);
+  end
+
+  // request handling
+  reg table_finished;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_RESET;
+      owner <= OWNER_TABLE;
+      bank <= {BANK_W{1'b0}};
+      load_address <= 32'd0;
+      load_aborted <= 1'b0;
+      zero_pending <= 1'b0;
+      ready <= 1'b0;
+      table_start <= 1'b0;
+      table_finished <= 1'b0;
+      load_start <= 1'b0;
+      load_done <= 1'b0;
+      load_status <= ST_OK;
+      zero_done <= 1'b0;
+      zero_start <= 1'b0;
+      zero_with_cram <= 1'b0;
+      zero_target <= {BANK_W{1'b0}};
+    end else begin
+      table_start <= 1'b0;
+      load_start  <= 1'b0;
+      load_done   <= 1'b0;
+      zero_done   <= 1'b0;
+      zero_start  <= 1'b0;
+      if (table_done) table_finished <= 1'b1;
+      if (load_abort && (state == ST_LOAD_CLEAR || state == ST_LOAD || state == ST_LOAD_ZERO))
+        load_aborted <= 1'b1;
+
+      case (state)
+        ST_RESET: begin
+          state <= ST_INIT;
+          owner <= OWNER_TABLE;
+          table_start <= 1'b1;
+          zero_start <= 1'b1;
+          zero_with_cram <= 1'b0;
+        end
+        ST_INIT: begin
+          if (table_finished && !zero_busy && !zero_start) begin
+            ready <= 1'b1;
+            state <= ST_IDLE;
+          end
+        end
+
+        ST_IDLE: begin
+          if (zero_accept) begin
+            state <= ST_ZERO;
+            owner <= OWNER_ZERO;
+            zero_target <= zero_bank;
+            zero_with_cram <= 1'b1;
+            zero_start <= 1'b1;
+          end else if (load_accept) begin
+            state <= ST_LOAD_CLEAR;
+            owner <= OWNER_ZERO;
+            bank <= load_bank;
+            load_address <= load_addr;
+            load_aborted <= 1'b0;
+            zero_target <= load_bank;
+            zero_with_cram <= 1'b1;
+            zero_start <= 1'b1;
+          end
+        end
+
+        // A load may replace a staged key of another size, so we clear the
+        // whole bank first and leave nothing of the old key in unused rows.
+        ST_LOAD_CLEAR: begin
+          if (zero_finished) begin
+            if (load_aborted || load_abort) begin
+              state <= ST_IDLE;
+              load_status <= ST_ABORTED;
+              load_done <= 1'b1;
+            end else begin
+              state <= ST_LOAD;
+              owner <= OWNER_LOAD;
+              load_start <= 1'b1;
+            end
+          end
+        end
+
+        // the load engine finishes only once its work has drained
+        ST_LOAD: begin
+          if (ld_finish) begin
+            load_status <= ld_status;
+            if (ld_status != ST_OK) begin
+              state <= ST_LOAD_ZERO;
+              owner <= OWNER_ZERO;
+              zero_target <= bank;
+              zero_with_cram <= 1'b1;
+              zero_pending <= 1'b1;
+            end else begin
+              state <= ST_IDLE;
+              load_done <= 1'b1;
+            end
+          end
+        end
+        // Zeroize only once every earlier write into the bank has landed.
+        ST_LOAD_ZERO: begin
+          if (zero_pending && !ld_busy && fences_open == 2'd0) begin
+            zero_pending <= 1'b0;
+            zero_start   <= 1'b1;
+          end
+          if (load_aborted) load_status <= ST_ABORTED;
+          if (zero_finished) begin
+            state <= ST_IDLE;
+            load_done <= 1'b1;
+            if (load_aborted || load_abort) load_status <= ST_ABORTED;
+          end
+        end
+
+        ST_ZERO: begin
+          if (zero_finished) begin
+            state <= ST_IDLE;
+            zero_done <= 1'b1;
+          end
+        end
+
+        default: state <= ST_RESET;
+      endcase
+    end
+  end
+
+endmodule
