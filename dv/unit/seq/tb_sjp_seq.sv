@@ -1,0 +1,958 @@
+// Unit testbench of the sequencer driving the lane array.
+`timescale 1ns / 1ps
+
+module tb_sjp_seq;
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
+  parameter SEED = 1;
+  parameter RANDOM_PER_CLASS = 4;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sjp_params.vh"
+  `include "sjp_defs.vh"
+  `include "sjp_tables.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WIDE = 4352;
+  typedef bit [WIDE-1:0] wide_t;
+  localparam longint TWO32 = 64'h1_0000_0000;
+  localparam SERVICE_SLOT = 2;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // sequencer ports
+  logic [1:0] job_prg_valid = 2'b00;
+  logic [2*PRG_W-1:0] job_prg_desc = '0;
+  wire [1:0] job_prg_ready;
+  wire [1:0] job_prg_done;
+  logic svc_prg_valid = 1'b0;
+  logic [PRG_W-1:0] svc_prg_desc = '0;
+  wire svc_prg_ready;
+  wire svc_prg_done;
+  logic svc_op_valid = 1'b0;
+  logic [LOP_W-1:0] svc_op = '0;
+  wire svc_op_ready;
+  wire svc_fence;
+  wire op_valid;
+  wire [LOP_W-1:0] op;
+  wire fence_valid;
+  wire [1:0] fence_slot;
+  wire tree_valid;
+  wire [1:0] tree_slot;
+  wire tree_tag;
+  wire [31:0] tree_value;
+  wire [SLOTS-1:0] check_fail;
+  logic fc_rs_valid = 1'b0;
+  logic [RS_W-1:0] fc_rs_addr = '0;
+  logic [31:0] fc_rs_data = '0;
+  wire fc_rs_ready;
+  logic ks_rs_valid = 1'b0;
+  logic [RS_W-1:0] ks_rs_addr = '0;
+  logic [31:0] ks_rs_data = '0;
+  wire ks_rs_ready;
+  wire [LANES-1:0] fc_wr_ready;
+  wire rc_rd_ready;
+  wire rc_rd_data_valid;
+  wire [LANES*32-1:0] rc_rd_data;
+
+  sjp_seq #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) dut_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_prg_valid(job_prg_valid),
+      .job_prg_desc(job_prg_desc),
+      .job_prg_ready(job_prg_ready),
+      .job_prg_done(job_prg_done),
+      .svc_prg_valid(svc_prg_valid),
+      .svc_prg_desc(svc_prg_desc),
+      .svc_prg_ready(svc_prg_ready),
+      .svc_prg_done(svc_prg_done),
+      .svc_op_valid(svc_op_valid),
+      .svc_op(svc_op),
+      .svc_op_ready(svc_op_ready),
+      .svc_fence(svc_fence),
+      .op_valid(op_valid),
+      .op(op),
+      .fence_valid(fence_valid),
+      .fence_slot(fence_slot),
+      .tree_valid(tree_valid),
+      .tree_slot(tree_slot),
+      .tree_tag(tree_tag),
+      .tree_value(tree_value),
+      .fc_rs_valid(fc_rs_valid),
+      .fc_rs_addr(fc_rs_addr),
+      .fc_rs_data(fc_rs_data),
+      .fc_rs_ready(fc_rs_ready),
+      .ks_rs_valid(ks_rs_valid),
+      .ks_rs_addr(ks_rs_addr),
+      .ks_rs_data(ks_rs_data),
+      .ks_rs_ready(ks_rs_ready)
+  );
+
+  sjp_lane_array #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) dut_lanes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .op_valid(op_valid),
+      .op(op),
+      .fence_valid(fence_valid),
+      .fence_slot(fence_slot),
+      .tree_valid(tree_valid),
+      .tree_slot(tree_slot),
+      .tree_tag(tree_tag),
+      .tree_value(tree_value),
+      .check_fail(check_fail),
+      .fc_wr_valid({LANES{1'b0}}),
+      .fc_wr_addr({LANES * WADDR_W{1'b0}}),
+      .fc_wr_data({LANES * 32{1'b0}}),
+      .fc_wr_ready(fc_wr_ready),
+      .rc_rd_valid(1'b0),
+      .rc_rd_addr({WADDR_W{1'b0}}),
+      .rc_rd_ready(rc_rd_ready),
+      .rc_rd_data_valid(rc_rd_data_valid),
+      .rc_rd_data(rc_rd_data)
+  );
+
+  // results
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // channel arithmetic
+  function automatic longint left_modulus(int i);
+    return TWO32 - longint'(sjp_modulus_c(9'(2 * i)));
+  endfunction
+
+  function automatic longint right_modulus(int j);
+    return TWO32 - longint'(sjp_modulus_c(9'(2 * j + 1)));
+  endfunction
+
+  function automatic longint mod_inverse(longint value, longint modulus);
+    longint t = 0, new_t = 1, r = modulus, new_r = value % modulus, q, tmp;
+    while (new_r != 0) begin
+      q = r / new_r;
+      tmp = t - q * new_t;
+      t = new_t;
+      new_t = tmp;
+      tmp = r - q * new_r;
+      r = new_r;
+      new_r = tmp;
+    end
+    if (r != 1) return -1;
+    if (t < 0) t += modulus;
+    return t;
+  endfunction
+
+  function automatic longint mulmod(longint a, longint b, longint m);
+    bit [127:0] p = 128'(a) * 128'(b);
+    return longint'(p % 128'(m));
+  endfunction
+
+  // The simulator multiplies and divides at most 4,096 bits, so the wide
+  // arithmetic below works word by word or bit by bit.
+  function automatic longint wide_mod(wide_t value, longint m);
+    bit [63:0] r = 0;
+    for (int w = WIDE / 32 - 1; w >= 0; w--) r = ((r << 32) | 64'(value[w*32+:32])) % 64'(m);
+    return longint'(r);
+  endfunction
+
+  function automatic wide_t wide_div_small(wide_t value, longint m);
+    bit [63:0] r = 0;
+    wide_t q = '0;
+    for (int w = WIDE / 32 - 1; w >= 0; w--) begin
+      r = (r << 32) | 64'(value[w*32+:32]);
+      q[w*32+:32] = 32'(r / 64'(m));
+      r = r % 64'(m);
+    end
+    return q;
+  endfunction
+
+  function automatic wide_t wide_mul_small(wide_t value, longint m);
+    bit [63:0] carry = 0;
+    wide_t p = '0;
+    for (int w = 0; w < WIDE / 32; w++) begin
+      bit [95:0] t = 96'(value[w*32+:32]) * 96'(m) + 96'(carry);
+      p[w*32+:32] = t[31:0];
+      carry = t[95:32];
+    end
+    return p;
+  endfunction
+
+  function automatic wide_t mod_n(wide_t value, wide_t n);
+    wide_t r = '0;
+    for (int b = WIDE - 1; b >= 0; b--) begin
+      r = (r << 1) | wide_t'(value[b]);
+      if (r >= n) r = r - n;
+    end
+    return r;
+  endfunction
+
+  function automatic wide_t mulmod_n(wide_t a, wide_t b, wide_t n);
+    wide_t x = mod_n(a, n);
+    wide_t r = '0;
+    for (int i = WIDE - 1; i >= 0; i--) begin
+      r = r << 1;
+      if (r >= n) r = r - n;
+      if (b[i]) begin
+        r = r + x;
+        if (r >= n) r = r - n;
+      end
+    end
+    return r;
+  endfunction
+
+  function automatic bit [31:0] class_word(int a, int kind, int channel);
+    if (SMALL_BUILD) return sjp_class_word_small(4'(a), 3'(kind), 8'(channel));
+    return sjp_class_word_large(4'(a), 3'(kind), 8'(channel));
+  endfunction
+
+  function automatic wide_t random_wide(int bits);
+    wide_t v = '0;
+    for (int w = 0; w * 32 < bits; w++) v[w*32+:32] = $urandom;
+    if (bits < WIDE) v &= (wide_t'(1) << bits) - 1;
+    return v;
+  endfunction
+
+  // per-class CRT constants
+  wide_t class_m[1:CLASSES];
+  wide_t class_quotient[1:CLASSES][0:K_MAX-1];
+  longint class_quotient_inverse[1:CLASSES][0:K_MAX-1];
+
+  task automatic build_class_constants();
+    for (int a = 1; a <= CLASSES; a++) begin
+      int k = LANES * a + 1;
+      wide_t m = 1;
+      for (int i = 0; i < k; i++) m = wide_mul_small(m, left_modulus(i));
+      class_m[a] = m;
+      for (int i = 0; i < k; i++) begin
+        class_quotient[a][i] = wide_div_small(m, left_modulus(i));
+        class_quotient_inverse[a][i] =
+            mod_inverse(wide_mod(class_quotient[a][i], left_modulus(i)), left_modulus(i));
+      end
+    end
+  endtask
+
+  // backdoor access to the lane RAMs
+  bit [31:0] cram_image[LANES][CRAM_DEPTH];
+  bit cram_load = 1'b0;
+  bit cram_loaded = 1'b0;
+
+  typedef struct {
+    int lane;
+    bit to_cram;
+    int address;
+    bit [31:0] data;
+  } backdoor_t;
+  backdoor_t backdoor_queue[$];
+  bit backdoor_go = 1'b0;
+
+  localparam READ_WINDOW = 2 * ROWS;
+  int read_vector[SLOTS + 1];
+  bit read_go[SLOTS + 1];
+  bit [31:0] read_window[SLOTS + 1][LANES][READ_WINDOW];
+
+  genvar lane_g;
+  generate
+    for (lane_g = 0; lane_g < LANES; lane_g = lane_g + 1) begin : g_backdoor
+      always @(negedge clk) begin
+        if (cram_load) begin
+          for (int a = 0; a < CRAM_DEPTH; a++)
+          dut_lanes.g_lane[lane_g].u_lane.u_cram.ram_array[a] = cram_image[lane_g][a];
+        end
+        if (backdoor_go) begin
+          foreach (backdoor_queue[e]) begin
+            if (backdoor_queue[e].lane == lane_g) begin
+              if (backdoor_queue[e].to_cram)
+                dut_lanes.g_lane[lane_g].u_lane.u_cram.ram_array[backdoor_queue[e].address] =
+                    backdoor_queue[e].data;
+              else begin
+                dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.ram_array[backdoor_queue[e].address] =
+                    backdoor_queue[e].data;
+                dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy1.ram_array[backdoor_queue[e].address] =
+                    backdoor_queue[e].data;
+              end
+            end
+          end
+        end
+        for (int s = 0; s <= SLOTS; s++) begin
+          if (read_go[s]) begin
+            for (int w = 0; w < READ_WINDOW; w++)
+            read_window[s][lane_g][w] =
+                  dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.ram_array[read_vector[s]*VEC_WORDS+w];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  task automatic flush_backdoor();
+    backdoor_go = 1'b1;
+    @(negedge clk);
+    #1;
+    backdoor_go = 1'b0;
+    backdoor_queue.delete();
+  endtask
+
+  function automatic void poke(int lane, bit to_cram, int address, bit [31:0] data);
+    backdoor_t e;
+    e.lane = lane;
+    e.to_cram = to_cram;
+    e.address = address;
+    e.data = data;
+    backdoor_queue.push_back(e);
+  endfunction
+
+  // channel table, class vectors
+  task automatic build_cram_image();
+    for (int l = 0; l < LANES; l++) begin
+      for (int t = 0; t < CLASSES; t++) begin
+        for (int i = 0; i < K_MAX; i++) begin
+          cram_image[l][CRAM_MAT1+t*K_MAX+i] =
+              32'(mod_inverse(left_modulus(i), right_modulus(l + LANES * t)));
+          cram_image[l][CRAM_MAT2+t*K_MAX+i] =
+              32'(mod_inverse(right_modulus(i), left_modulus(l + LANES * t)));
+        end
+      end
+      for (int r = 0; r < ROWS; r++) begin
+        if (l + LANES * r < K_MAX) begin
+          for (int u = 0; u <= CLASSES; u++) begin
+            longint target0 = (u < CLASSES) ? right_modulus(LANES * (u + 1)) : TWO32;
+            longint target1 = (u < CLASSES) ? left_modulus(LANES * (u + 1)) : TWO32;
+            cram_image[l][CRAM_SPLIT+u*ROWS+r] =
+                32'(mod_inverse(left_modulus(l + LANES * r), target0));
+            cram_image[l][CRAM_SPLIT+(CLASSES+1+u)*ROWS+r] =
+                32'(mod_inverse(right_modulus(l + LANES * r), target1));
+          end
+        end
+      end
+      for (int a = 1; a <= CLASSES; a++) begin
+        for (int kind = 0; kind < 5; kind++) begin
+          for (int r = 0; r <= a; r++) begin
+            if (l + LANES * r <= LANES * a)
+              cram_image[l][CRAM_CLASS+((a-1)*5+kind)*ROWS+r] = class_word(a, kind, l + LANES * r);
+          end
+        end
+      end
+    end
+  endtask
+
+  // vectors and keys known to the testbench
+  wide_t vector_value[NVEC];
+  wide_t bank_n[BANKS];
+  wide_t bank_r2[BANKS];
+  int bank_class[BANKS];
+
+  function automatic void rs_write(int address, bit [31:0] data);
+    dut_seq.u_redundant.u_store.ram_array[address] = data;
+  endfunction
+
+  function automatic bit [31:0] rs_read(int address);
+    return dut_seq.u_redundant.u_store.ram_array[address];
+  endfunction
+
+  // pseudo-residue: add the modulus when the sum still fits
+  function automatic bit [31:0] pseudo(longint residue, longint modulus);
+    if (residue + modulus < TWO32 && $urandom_range(1, 0) == 1) return 32'(residue + modulus);
+    return 32'(residue);
+  endfunction
+
+  // writes every channel of a vector of class a; unused tail rows get noise
+  task automatic load_vector(int vec, wide_t value, int a);
+    for (int base = 0; base < 2; base++) begin
+      for (int r = 0; r <= a; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          int channel = l + LANES * r;
+          bit [31:0] word = $urandom;
+          if (channel <= LANES * a) begin
+            longint m = base ? right_modulus(channel) : left_modulus(channel);
+            word = pseudo(wide_mod(value, m), m);
+          end
+          poke(l, 1'b0, vec * VEC_WORDS + base * ROWS + r, word);
+        end
+      end
+    end
+    flush_backdoor();
+    rs_write(vec, value[31:0]);
+    vector_value[vec] = value;
+  endtask
+
+  // bank constants C, B and an R2 vector for modulus n
+  task automatic load_bank(int bank, wide_t n, int a, wide_t r2);
+    int base_address = CRAM_BANK + bank * BANK_WORDS;
+    for (int r = 0; r <= a; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        int channel = l + LANES * r;
+        if (channel <= LANES * a) begin
+          longint m = left_modulus(channel);
+          longint mp = right_modulus(channel);
+          longint ninv = mod_inverse(wide_mod(n, m), m);
+          longint c = mulmod(ninv, longint'(class_word(a, CK_NEG_D, channel)), m);
+          longint b = mulmod(wide_mod(n, mp), longint'(class_word(a, CK_DP, channel)), mp);
+          poke(l, 1'b1, base_address + BK_C * ROWS + r, 32'(c));
+          poke(l, 1'b1, base_address + BK_B * ROWS + r, 32'(b));
+          poke(l, 1'b1, base_address + BK_R2 * ROWS + r, pseudo(wide_mod(r2, m), m));
+          poke(l, 1'b1, base_address + BK_R2 * ROWS + ROWS + r, pseudo(wide_mod(r2, mp), mp));
+        end
+      end
+    end
+    flush_backdoor();
+    rs_write(RS_BANK_BASE + bank * BANK_SCALARS + BS_N, n[31:0]);
+    rs_write(RS_BANK_BASE + bank * BANK_SCALARS + BS_R2, r2[31:0]);
+    bank_n[bank] = n;
+    bank_r2[bank] = r2;
+    bank_class[bank] = a;
+  endtask
+
+  // random modulus of class a; top gives 2^S - 1 at the top size
+  function automatic wide_t random_modulus(int a, bit top);
+    int top_bits = 32 * LANES * a;
+    int low_bits = (a == 1) ? 64 : 32 * LANES * (a - 1) + 1;
+    int bits = top ? top_bits : $urandom_range(top_bits, low_bits);
+    wide_t n;
+    bit ok;
+    do begin
+      n = top ? (wide_t'(1) << bits) - 1 : random_wide(bits);
+      n[bits-1] = 1'b1;
+      n[0] = 1'b1;
+      ok = 1'b1;
+      for (int i = 0; i <= LANES * a; i++) begin
+        if (mod_inverse(wide_mod(n, left_modulus(i)), left_modulus(i)) < 0) ok = 1'b0;
+        if (wide_mod(n, right_modulus(i)) == 0) ok = 1'b0;
+      end
+    end while (!ok && !top);
+    if (!ok) $display("note: 2^%0d - 1 shares a factor with a channel", bits);
+    return n;
+  endfunction
+
+  function automatic wide_t random_below(wide_t bound);
+    int bits = 0;
+    wide_t v;
+    for (int b = 0; b < WIDE; b++) if (bound[b]) bits = b + 1;
+    do v = random_wide(bits); while (v >= bound);
+    return v;
+  endfunction
+
+  // programs
+  typedef struct {
+    int slot;
+    int a;
+    int bank;
+    int x_src;
+    int y_src;
+    int x;
+    int y;
+    int z;
+    wide_t x_value;
+    wide_t y_value;
+    longint accept_time;
+  } program_t;
+
+  program_t running[SLOTS];
+  int issue_count[SLOTS];
+  longint start_cycle[SLOTS];
+  longint done_cycle[SLOTS];
+  longint first_issue_cycle[SLOTS];
+  longint last_latency[SLOTS];
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic bit [PRG_W-1:0] descriptor(program_t p);
+    bit [PRG_W-1:0] d = '0;
+    d[PRG_KIND+:2] = PRG_PRODUCT;
+    d[PRG_CLASS+:CLASS_W] = CLASS_W'(p.a);
+    d[PRG_BANK+:BANK_W] = BANK_W'(p.bank);
+    d[PRG_X_SRC+:2] = 2'(p.x_src);
+    d[PRG_Y_SRC+:2] = 2'(p.y_src);
+    d[PRG_X+:VEC_W] = VEC_W'(p.x);
+    d[PRG_Y+:VEC_W] = VEC_W'(p.y);
+    d[PRG_Z+:VEC_W] = VEC_W'(p.z);
+    return d;
+  endfunction
+
+  function automatic wide_t operand_value(int src, int vec, int bank);
+    if (src == SRC_ONE) return 1;
+    if (src == SRC_BANK_R2) return bank_r2[bank];
+    return vector_value[vec];
+  endfunction
+
+  // hands a program to its slot, returns once accepted
+  task automatic submit(program_t p);
+    @(negedge clk);
+    if (p.slot == SERVICE_SLOT) begin
+      svc_prg_valid = 1'b1;
+      svc_prg_desc  = descriptor(p);
+    end else begin
+      job_prg_valid[p.slot] = 1'b1;
+      job_prg_desc[p.slot*PRG_W+:PRG_W] = descriptor(p);
+    end
+    forever begin
+      @(posedge clk);
+      if (p.slot == SERVICE_SLOT ? svc_prg_ready : job_prg_ready[p.slot]) break;
+    end
+    p.accept_time = cycle;
+    running[p.slot] = p;
+    issue_count[p.slot] = 0;
+    first_issue_cycle[p.slot] = -1;
+    start_cycle[p.slot] = cycle;
+    @(negedge clk);
+    if (p.slot == SERVICE_SLOT) svc_prg_valid = 1'b0;
+    else job_prg_valid[p.slot] = 1'b0;
+  endtask
+
+  // Operands are taken when the program starts. By then every older writer of
+  // an input has finished, and no younger writer may overwrite it yet.
+  always @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (dut_seq.slot_start[s]) begin
+        running[s].x_value = operand_value(running[s].x_src, running[s].x, running[s].bank);
+        running[s].y_value = operand_value(running[s].y_src, running[s].y, running[s].bank);
+      end
+    end
+  end
+
+  // issue counts per slot
+  always @(posedge clk) begin
+    if (op_valid) begin
+      automatic int s = int'(op[LOP_SLOT+:2]);
+      if (s < SLOTS) begin
+        issue_count[s]++;
+        if (first_issue_cycle[s] < 0) first_issue_cycle[s] = cycle;
+      end
+    end
+  end
+
+  // completion check of slot s
+  task automatic finish(int s);
+    program_t p = running[s];
+    int k = LANES * p.a + 1;
+    wide_t n = bank_n[p.bank];
+    wide_t z = 0;
+    bit right_ok = 1'b1;
+    bit range_ok = 1'b1;
+    wide_t lhs;
+    wide_t rhs;
+    bit [31:0] z_r;
+    done_cycle[s] = cycle;
+    last_latency[s] = cycle - start_cycle[s];
+    read_vector[s] = p.z;
+    read_go[s] = 1'b1;
+    @(negedge clk);
+    #1;
+    read_go[s] = 1'b0;
+
+    // left residues by CRT
+    for (int i = 0; i < k; i++) begin
+      longint m = left_modulus(i);
+      longint residue = longint'(read_window[s][i%LANES][i/LANES]) % m;
+      longint coefficient = mulmod(residue, class_quotient_inverse[p.a][i], m);
+      z = z + wide_mul_small(class_quotient[p.a][i], coefficient);
+      if (z >= class_m[p.a]) z = z - class_m[p.a];
+    end
+    for (int j = 0; j < k; j++) begin
+      longint m = right_modulus(j);
+      longint residue = longint'(read_window[s][j%LANES][ROWS+j/LANES]) % m;
+      if (residue != wide_mod(z, m)) right_ok = 1'b0;
+    end
+    z_r = rs_read(p.z);
+    range_ok = (z < wide_mul_small(n, k + 2));
+    lhs = mulmod_n(z, class_m[p.a], n);
+    rhs = mulmod_n(p.x_value, p.y_value, n);
+    check(lhs == rhs, $sformatf("slot %0d class %0d: z*M != x*y mod N", s, p.a));
+    check(range_ok, $sformatf("slot %0d class %0d: z not below (k+2)N", s, p.a));
+    check(right_ok, $sformatf("slot %0d class %0d: right residues disagree", s, p.a));
+    check(z_r == z[31:0], $sformatf(
+          "slot %0d class %0d: redundant word %h, expected %h", s, p.a, z_r, z[31:0]));
+    vector_value[p.z] = z;
+  endtask
+
+  // done watcher
+  bit slot_finished[SLOTS];
+  always @(posedge clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      automatic bit done = (s == SERVICE_SLOT) ? svc_prg_done : job_prg_done[s];
+      if (done) begin
+        automatic int slot = s;
+        fork
+          begin
+            finish(slot);
+            slot_finished[slot] = 1'b1;
+          end
+        join_none
+      end
+    end
+  end
+
+  task automatic wait_done(int s);
+    while (!slot_finished[s]) @(posedge clk);
+    slot_finished[s] = 1'b0;
+  endtask
+
+  // one product, built and checked
+  task automatic run_product(int s, int a, int bank, int x_src, int y_src, int x, int y, int z);
+    program_t p;
+    p.slot = s;
+    p.a = a;
+    p.bank = bank;
+    p.x_src = x_src;
+    p.y_src = y_src;
+    p.x = x;
+    p.y = y;
+    p.z = z;
+    submit(p);
+    wait_done(s);
+  endtask
+
+  // check unit and lane array errors
+  always @(posedge clk) begin
+    if (rst_n && check_fail != '0) begin
+      $display("FAIL %0t: check_fail %b", $time, check_fail);
+      failed++;
+    end
+  end
+
+  // lane utilization windows
+  longint busy_cycles = 0;
+  always @(posedge clk) if (op_valid) busy_cycles <= busy_cycles + 1;
+
+  // tests
+  task automatic fresh_operands(int a, int bank, int first_vec, int count);
+    wide_t bound = wide_mul_small(bank_n[bank], LANES * a + 3);
+    for (int v = 0; v < count; v++) load_vector(first_vec + v, random_below(bound), a);
+  endtask
+
+  task automatic new_key(int bank, int a, bit top);
+    wide_t n = random_modulus(a, top);
+    wide_t bound = wide_mul_small(n, LANES * a + 3);
+    load_bank(bank, n, a, random_below(bound));
+  endtask
+
+  task automatic test_classes();
+    for (int a = 1; a <= CLASSES; a++) begin
+      for (int t = 0; t <= RANDOM_PER_CLASS; t++) begin
+        int bank = t % BANKS;
+        new_key(bank, a, t == RANDOM_PER_CLASS);
+        fresh_operands(a, bank, 0, 2);
+        run_product(t % 2, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 2);
+        // chained: previous result as an input
+        run_product((t + 1) % 2, a, bank, SRC_WRAM, SRC_WRAM, 2, 1, 3);
+      end
+      $display("class %0d: single-slot latency %0d cycles, %0d issues", a, last_latency[0],
+               issue_count[0]);
+    end
+  endtask
+
+  task automatic test_sources();
+    int a = CLASSES > 1 ? 2 : 1;
+    new_key(3, a, 1'b0);
+    fresh_operands(a, 3, 8, 2);
+
+    // redundant words through the converter and key setup ports, both at once
+    rs_write(9, ~vector_value[9][31:0]);
+    rs_write(RS_BANK_BASE + 3 * BANK_SCALARS + BS_N, ~bank_n[3][31:0]);
+    fork
+      rs_port_write(1'b0, 9, vector_value[9][31:0]);
+      rs_port_write(1'b1, RS_BANK_BASE + 3 * BANK_SCALARS + BS_N, bank_n[3][31:0]);
+    join
+    @(negedge clk);
+    check(rs_read(9) == vector_value[9][31:0], "converter write to the redundant store lost");
+    check(rs_read(RS_BANK_BASE + 3 * BANK_SCALARS + BS_N) == bank_n[3][31:0],
+          "key setup write to the redundant store lost");
+
+    run_product(0, a, 3, SRC_WRAM, SRC_WRAM, 8, 8, 10);  // square
+    run_product(1, a, 3, SRC_WRAM, SRC_WRAM, 8, 9, 8);  // in place
+    run_product(0, a, 3, SRC_BANK_R2, SRC_WRAM, 0, 9, 11);
+    run_product(1, a, 3, SRC_WRAM, SRC_BANK_R2, 9, 0, 12);
+    run_product(0, a, 3, SRC_WRAM, SRC_ONE, 9, 0, 13);
+    run_product(1, a, 3, SRC_ONE, SRC_BANK_R2, 0, 0, 14);
+    run_product(0, a, 3, SRC_ONE, SRC_ONE, 0, 0, 15);
+    run_product(SERVICE_SLOT, a, 3, SRC_WRAM, SRC_WRAM, 9, 11, 12);
+  endtask
+
+  task automatic rs_port_write(bit key_setup, int address, bit [31:0] data);
+    @(negedge clk);
+    if (key_setup) begin
+      ks_rs_valid = 1'b1;
+      ks_rs_addr  = RS_W'(address);
+      ks_rs_data  = data;
+    end else begin
+      fc_rs_valid = 1'b1;
+      fc_rs_addr  = RS_W'(address);
+      fc_rs_data  = data;
+    end
+    forever begin
+      @(posedge clk);
+      if (key_setup ? ks_rs_ready : fc_rs_ready) break;
+    end
+    @(negedge clk);
+    if (key_setup) ks_rs_valid = 1'b0;
+    else fc_rs_valid = 1'b0;
+  endtask
+
+  // two products in the two job slots and one in the service slot
+  task automatic test_interleaved();
+    for (int a = 1; a <= CLASSES; a++) begin
+      new_key(4, a, 1'b0);
+      new_key(5, a, 1'b1);
+      fresh_operands(a, 4, 16, 2);
+      fresh_operands(a, 5, 24, 2);
+      service_ready_cycles = 0;
+      service_grant_cycles = 0;
+      fork
+        run_product(0, a, 4, SRC_WRAM, SRC_WRAM, 16, 17, 18);
+        run_product(1, a, 5, SRC_WRAM, SRC_WRAM, 24, 25, 26);
+        run_product(SERVICE_SLOT, a, 5, SRC_WRAM, SRC_WRAM, 25, 25, 27);
+      join
+      // a ready service operation gets at least 3/8 of the cycles
+      if (service_ready_cycles > 0) begin
+        int share = 800 * service_grant_cycles / service_ready_cycles;
+        check(share >= 300, $sformatf("service share %0d/800 below 3/8", share));
+        if (a == CLASSES)
+          $display("class %0d: service slot granted in %0d/800 of its ready cycles", a, share);
+      end
+    end
+  endtask
+
+  int service_ready_cycles = 0;
+  int service_grant_cycles = 0;
+  always @(posedge clk) begin
+    if (dut_seq.slot_op_ready[SERVICE_SLOT] && (dut_seq.slot_op_ready[0] || dut_seq.slot_op_ready[1])) begin
+      service_ready_cycles <= service_ready_cycles + 1;
+      if (dut_seq.slot_grant[SERVICE_SLOT]) service_grant_cycles <= service_grant_cycles + 1;
+    end
+  end
+
+  // random programs on all three slots over a small vector pool, so that
+  // every kind of hazard comes up
+  task automatic random_programs(int s, int a, int bank, int count);
+    for (int i = 0; i < count; i++) begin
+      int x_src = ($urandom_range(
+          9, 0
+      ) == 0) ? SRC_ONE : (($urandom_range(
+          9, 0
+      ) == 0) ? SRC_BANK_R2 : SRC_WRAM);
+      int y_src = ($urandom_range(9, 0) == 0) ? SRC_ONE : SRC_WRAM;
+      run_product(s, a, bank, x_src, y_src, $urandom_range(27, 24), $urandom_range(27, 24),
+                  $urandom_range(27, 24));
+      repeat ($urandom_range(3, 0)) @(negedge clk);
+    end
+  endtask
+
+  int hazard_wait_cycles = 0;
+  always @(posedge clk)
+    if (dut_seq.hazard_found != '0)
+      hazard_wait_cycles <= hazard_wait_cycles + 1;
+
+  task automatic test_random();
+    int waits = hazard_wait_cycles;
+    for (int a = 1; a <= CLASSES; a++) begin
+      new_key(1, a, 1'b0);
+      fresh_operands(a, 1, 24, 4);
+      fork
+        random_programs(0, a, 1, 8);
+        random_programs(1, a, 1, 8);
+        random_programs(SERVICE_SLOT, a, 1, 4);
+      join
+    end
+    $display("random programs: %0d cycles of hazard waits", hazard_wait_cycles - waits);
+    check(hazard_wait_cycles > waits, "random programs met no hazard");
+  endtask
+
+  // reset in mid-traffic, then a product submitted in the first cycle after it
+  task automatic test_reset();
+    int a = 1;
+    new_key(2, a, 1'b0);
+    fresh_operands(a, 2, 0, 2);
+    fork
+      begin
+        program_t p;
+        p.slot = 0;
+        p.a = a;
+        p.bank = 2;
+        p.x_src = SRC_WRAM;
+        p.y_src = SRC_WRAM;
+        p.x = 0;
+        p.y = 1;
+        p.z = 2;
+        submit(p);
+      end
+      begin
+        program_t p;
+        p.slot = 1;
+        p.a = a;
+        p.bank = 2;
+        p.x_src = SRC_WRAM;
+        p.y_src = SRC_WRAM;
+        p.x = 1;
+        p.y = 1;
+        p.z = 3;
+        submit(p);
+      end
+    join
+    repeat (60) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    check(job_prg_done == 2'b00 && !svc_prg_done && !op_valid, "outputs active in reset");
+    rst_n = 1'b1;
+    fork
+      run_product(0, a, 2, SRC_WRAM, SRC_WRAM, 0, 1, 2);
+      run_product(1, a, 2, SRC_WRAM, SRC_WRAM, 1, 1, 3);
+    join
+  endtask
+
+  // a program reading another slot's output waits for it
+  task automatic test_hazards();
+    int a = 1;
+    new_key(6, a, 1'b0);
+    fresh_operands(a, 6, 0, 3);
+
+    // read after write
+    fork
+      run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 0, 1, 3);
+      begin
+        @(negedge clk);
+        run_product(1, a, 6, SRC_WRAM, SRC_WRAM, 3, 2, 4);
+      end
+    join
+    check(first_issue_cycle[1] > done_cycle[0], "read after write: consumer issued early");
+
+    // write after write
+    fork
+      run_product(1, a, 6, SRC_WRAM, SRC_WRAM, 0, 1, 5);
+      begin
+        @(negedge clk);
+        run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 2, 2, 5);
+      end
+    join
+    check(first_issue_cycle[0] > done_cycle[1], "write after write: second writer issued early");
+
+    // write after read: the younger overwrites an input of the older
+    fork
+      run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 0, 1, 6);
+      begin
+        @(negedge clk);
+        run_product(1, a, 6, SRC_WRAM, SRC_WRAM, 2, 2, 1);
+      end
+    join
+
+    // the service slot against a job
+    fork
+      run_product(SERVICE_SLOT, a, 6, SRC_WRAM, SRC_WRAM, 1, 2, 7);
+      begin
+        @(negedge clk);
+        run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 7, 7, 8);
+      end
+    join
+    check(first_issue_cycle[0] > done_cycle[SERVICE_SLOT], "service producer: consumer early");
+  endtask
+
+  // raw service operations and their fence
+  task automatic test_raw_service();
+    int fences = 0;
+    @(negedge clk);
+    svc_op = '0;
+    svc_op[LOP_KIND+:2] = LOP_KIND_NOP;
+    svc_op[LOP_FENCE] = 1'b1;
+    svc_op_valid = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (svc_op_ready) break;
+    end
+    @(negedge clk);
+    svc_op_valid = 1'b0;
+    repeat (40) begin
+      @(posedge clk);
+      if (svc_fence) fences++;
+    end
+    check(fences == 1, $sformatf("raw service fence pulsed %0d times", fences));
+  endtask
+
+  // back to back on one slot, and a stream over both slots
+  task automatic measure(int a);
+    longint t0, t1;
+    longint busy0;
+    int products = 8;
+    new_key(7, a, 1'b0);
+    fresh_operands(a, 7, 16, 4);
+
+    // one slot
+    t0 = cycle;
+    for (int i = 0; i < products; i++) run_product(0, a, 7, SRC_WRAM, SRC_WRAM, 16, 17, 18 + i % 2);
+    t1 = cycle;
+    $display("MEASURE class %0d: one slot, %0d products back to back, %0d cycles each", a, products,
+             (t1 - t0) / products);
+
+    // two slots, two independent products per step as in the ladder
+    t0 = cycle;
+    busy0 = busy_cycles;
+    fork
+      for (int i = 0; i < products; i++)
+      run_product(0, a, 7, SRC_WRAM, SRC_WRAM, 16, 17, 20 + i % 2);
+      for (int i = 0; i < products; i++)
+      run_product(1, a, 7, SRC_WRAM, SRC_WRAM, 18, 19, 22 + i % 2);
+    join
+    t1 = cycle;
+    $display("MEASURE class %0d: two slots, %0d products, %0d cycles per product, lanes busy %0d%%", a,
+             2 * products, (t1 - t0) / (2 * products), 100 * (busy_cycles - busy0) / (t1 - t0));
+    $display("class %0d: issue cycles per product %0d", a, issue_count[0]);
+    if (a == 2 && LANES == 32) begin
+      check(issue_count[0] <= 296, $sformatf("issue cycles %0d above 296", issue_count[0]));
+      check((t1 - t0) / (2 * products) <= 340, "two-slot product interval above 340 cycles");
+    end
+  endtask
+
+  initial begin
+    int seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("seed %0d, first draw %h", seed, $urandom);
+    for (int s = 0; s <= SLOTS; s++) read_go[s] = 1'b0;
+    build_class_constants();
+    build_cram_image();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    cram_load = 1'b1;
+    @(negedge clk);
+    #1;
+    cram_load = 1'b0;
+    repeat (2) @(negedge clk);
+
+    test_classes();
+    test_sources();
+    test_interleaved();
+    test_hazards();
+    test_random();
+    test_raw_service();
+    test_reset();
+    for (int a = 1; a <= CLASSES && a <= 4; a++) measure(a);
+
+    repeat (50) @(negedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "sequencer unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #200ms;
+    $display("FAIL: timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "sequencer unit test timed out");
+  end
+
+endmodule

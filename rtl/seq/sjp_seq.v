@@ -1,0 +1,319 @@
+// Base-extension sequencer. Two job slots and one service slot each run a
+// product program, and every cycle one of them issues a lane operation. The
+// service slot also passes raw operations from key setup through. The service
+// slot wins a cycle while it holds credit, and otherwise the older job program
+// goes first. A program starts only when no older program of another slot
+// still writes what it reads, reads what it writes or writes what it writes.
+module sjp_seq (
+    clk,
+    rst_n,
+    job_prg_valid,
+    job_prg_desc,
+    job_prg_ready,
+    job_prg_done,
+    svc_prg_valid,
+    svc_prg_desc,
+    svc_prg_ready,
+    svc_prg_done,
+    svc_op_valid,
+    svc_op,
+    svc_op_ready,
+    svc_fence,
+    op_valid,
+    op,
+    fence_valid,
+    fence_slot,
+    tree_valid,
+    tree_slot,
+    tree_tag,
+    tree_value,
+    fc_rs_valid,
+    fc_rs_addr,
+    fc_rs_data,
+    fc_rs_ready,
+    ks_rs_valid,
+    ks_rs_addr,
+    ks_rs_data,
+    ks_rs_ready
+);
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
+
+  // Each module uses only part of the shared parameter set.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sjp_params.vh"
+  `include "sjp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+
+  input [1:0] job_prg_valid;
+  input [2*PRG_W-1:0] job_prg_desc;
+  output [1:0] job_prg_ready;
+  output [1:0] job_prg_done;
+  input svc_prg_valid;
+  input [PRG_W-1:0] svc_prg_desc;
+  output svc_prg_ready;
+  output svc_prg_done;
+  input svc_op_valid;
+  input [LOP_W-1:0] svc_op;
+  output svc_op_ready;
+  output svc_fence;
+
+  output reg op_valid;
+  output reg [LOP_W-1:0] op;
+  input fence_valid;
+  input [1:0] fence_slot;
+  input tree_valid;
+  input [1:0] tree_slot;
+  input tree_tag;
+  input [31:0] tree_value;
+
+  input fc_rs_valid;
+  input [RS_W-1:0] fc_rs_addr;
+  input [31:0] fc_rs_data;
+  output fc_rs_ready;
+  input ks_rs_valid;
+  input [RS_W-1:0] ks_rs_addr;
+  input [31:0] ks_rs_data;
+  output ks_rs_ready;
+
+  localparam CREDIT_W = 6;
+  localparam signed [CREDIT_W-1:0] CREDIT_GAIN = 3;
+  localparam signed [CREDIT_W-1:0] CREDIT_COST = 8;
+  localparam signed [CREDIT_W-1:0] CREDIT_MAX = 16;
+  localparam SERVICE = 2;
+
+  // slot engines
+  wire [SLOTS-1:0] prg_valid = {svc_prg_valid, job_prg_valid};
+  wire [SLOTS*PRG_W-1:0] prg_desc = {svc_prg_desc, job_prg_desc};
+  wire [SLOTS-1:0] prg_ready;
+  wire [SLOTS-1:0] prg_done;
+  wire [SLOTS-1:0] hazard_clear;
+  wire [SLOTS-1:0] slot_busy;
+  wire [SLOTS-1:0] slot_reads_issued;
+  wire [SLOTS-1:0] slot_start;
+  wire [SLOTS*PRG_W-1:0] slot_desc;
+  wire [SLOTS-1:0] slot_op_ready;
+  // The service slot takes no part in the order between the job slots.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOTS-1:0] slot_op_short;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOTS*LOP_W-1:0] slot_op;
+  reg [SLOTS-1:0] slot_grant;
+  wire [SLOTS-1:0] rs_inputs_read;
+  wire [SLOTS-1:0] rs_q_valid;
+  wire [SLOTS*32-1:0] rs_q;
+  wire [SLOTS-1:0] rs_z_written;
+
+  genvar slot_g;
+  generate
+    for (slot_g = 0; slot_g < SLOTS; slot_g = slot_g + 1) begin : g_slot
+      sjp_seq_slot #(
+          .LANES(LANES),
+          .CONTEXTS(CONTEXTS),
+          .MAX_BITS(MAX_BITS),
+          .SLOT_INDEX(slot_g)
+      ) u_slot (
+          .clk(clk),
+          .rst_n(rst_n),
+          .prg_valid(prg_valid[slot_g]),
+          .prg_desc(prg_desc[slot_g*PRG_W+:PRG_W]),
+          .prg_ready(prg_ready[slot_g]),
+          .prg_done(prg_done[slot_g]),
+          .hazard_clear(hazard_clear[slot_g]),
+          .slot_busy(slot_busy[slot_g]),
+          .slot_reads_issued(slot_reads_issued[slot_g]),
+          .slot_start(slot_start[slot_g]),
+          .slot_desc(slot_desc[slot_g*PRG_W+:PRG_W]),
+          .op_ready(slot_op_ready[slot_g]),
+          .op_short(slot_op_short[slot_g]),
+          .op_word(slot_op[slot_g*LOP_W+:LOP_W]),
+          .op_grant(slot_grant[slot_g]),
+          .fence_valid(fence_valid),
+          .fence_slot(fence_slot),
+          .tree_valid(tree_valid),
+          .tree_slot(tree_slot),
+          .tree_tag(tree_tag),
+          .tree_value(tree_value),
+          .rs_q_valid(rs_q_valid[slot_g]),
+          .rs_q(rs_q[slot_g*32+:32]),
+          .rs_z_written(rs_z_written[slot_g])
+      );
+    end
+  endgenerate
+
+  assign job_prg_ready = prg_ready[1:0];
+  assign job_prg_done  = prg_done[1:0];
+  assign svc_prg_ready = prg_ready[SERVICE];
+  assign svc_prg_done  = prg_done[SERVICE];
+
+  // redundant channel
+  sjp_seq_redundant #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) u_redundant (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_start(slot_start),
+      .slot_desc(slot_desc),
+      .tree_valid(tree_valid),
+      .tree_slot(tree_slot),
+      .tree_tag(tree_tag),
+      .tree_value(tree_value),
+      .slot_inputs_read(rs_inputs_read),
+      .slot_q_valid(rs_q_valid),
+      .slot_q(rs_q),
+      .slot_z_written(rs_z_written),
+      .fc_rs_valid(fc_rs_valid),
+      .fc_rs_addr(fc_rs_addr),
+      .fc_rs_data(fc_rs_data),
+      .fc_rs_ready(fc_rs_ready),
+      .ks_rs_valid(ks_rs_valid),
+      .ks_rs_addr(ks_rs_addr),
+      .ks_rs_data(ks_rs_data),
+      .ks_rs_ready(ks_rs_ready)
+  );
+
+  // program age: a slot waits only for slots that were busy when it accepted
+  wire [SLOTS-1:0] accept = prg_valid & prg_ready;
+  reg [SLOTS-1:0] seq_older[0:SLOTS-1];
+  integer age_i;
+  integer age_j;
+  integer slot_i;
+  integer other_i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (age_i = 0; age_i < SLOTS; age_i = age_i + 1) seq_older[age_i] <= {SLOTS{1'b0}};
+    end else begin
+      for (age_i = 0; age_i < SLOTS; age_i = age_i + 1) begin
+        if (accept[age_i]) begin
+          for (age_j = 0; age_j < SLOTS; age_j = age_j + 1) begin
+            seq_older[age_i][age_j] <= (age_j != age_i) &&
+                (slot_busy[age_j] || (accept[age_j] && age_j < age_i));
+          end
+        end else begin
+          seq_older[age_i] <= seq_older[age_i] & slot_busy;
+        end
+      end
+    end
+  end
+
+  // hazards against older programs
+  reg [SLOTS-1:0] hazard_found;
+  // Only the operand sources and vector ids of a descriptor take part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [PRG_W-1:0] own_desc;
+  reg [PRG_W-1:0] other_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg own_reads_x;
+  reg own_reads_y;
+  reg other_reads_x;
+  reg other_reads_y;
+  reg other_reading;
+  always @(*) begin
+    hazard_found = {SLOTS{1'b0}};
+    for (slot_i = 0; slot_i < SLOTS; slot_i = slot_i + 1) begin
+      own_desc = slot_desc[slot_i*PRG_W+:PRG_W];
+      own_reads_x = (own_desc[PRG_X_SRC+:2] == SRC_WRAM);
+      own_reads_y = (own_desc[PRG_Y_SRC+:2] == SRC_WRAM);
+      for (other_i = 0; other_i < SLOTS; other_i = other_i + 1) begin
+        other_desc = slot_desc[other_i*PRG_W+:PRG_W];
+        other_reads_x = (other_desc[PRG_X_SRC+:2] == SRC_WRAM);
+        other_reads_y = (other_desc[PRG_Y_SRC+:2] == SRC_WRAM);
+        other_reading = !(slot_reads_issued[other_i] && rs_inputs_read[other_i]);
+        if (seq_older[slot_i][other_i] && slot_busy[other_i]) begin
+          // read after write
+          if (own_reads_x && own_desc[PRG_X+:VEC_W] == other_desc[PRG_Z+:VEC_W])
+            hazard_found[slot_i] = 1'b1;
+          if (own_reads_y && own_desc[PRG_Y+:VEC_W] == other_desc[PRG_Z+:VEC_W])
+            hazard_found[slot_i] = 1'b1;
+
+          // write after write
+          if (own_desc[PRG_Z+:VEC_W] == other_desc[PRG_Z+:VEC_W]) hazard_found[slot_i] = 1'b1;
+
+          // write after read
+          if (other_reading && other_reads_x && own_desc[PRG_Z+:VEC_W] == other_desc[PRG_X+:VEC_W])
+            hazard_found[slot_i] = 1'b1;
+          if (other_reading && other_reads_y && own_desc[PRG_Z+:VEC_W] == other_desc[PRG_Y+:VEC_W])
+            hazard_found[slot_i] = 1'b1;
+        end
+      end
+    end
+  end
+  assign hazard_clear = ~hazard_found;
+
+  // issue arbitration
+  reg signed [CREDIT_W-1:0] seq_credit;
+  reg seq_last_job;
+  wire job0_ready = slot_op_ready[0];
+  wire job1_ready = slot_op_ready[1];
+  wire job_ready = job0_ready || job1_ready;
+
+  // Between the job slots, a short elementwise step goes ahead of an extension
+  // stream so that its fence runs out while the stream keeps the lanes busy,
+  // and otherwise the older program wins. Strict alternation keeps the two
+  // programs in step, and they then reach their barriers together.
+  wire job0_older = seq_older[1][0];
+  wire job1_older = seq_older[0][1];
+  wire service_program_ready = slot_op_ready[SERVICE];
+  wire service_raw_ready = svc_op_valid && !slot_busy[SERVICE];
+  wire service_ready = service_program_ready || service_raw_ready;
+  wire service_wins = service_ready && (seq_credit > 0 || !job_ready);
+  wire service_charged = service_wins && job_ready;
+
+  always @(*) begin
+    slot_grant = {SLOTS{1'b0}};
+    if (service_wins) begin
+      slot_grant[SERVICE] = service_program_ready;
+    end else if (job0_ready && job1_ready) begin
+      if (slot_op_short[0] != slot_op_short[1]) slot_grant[0] = slot_op_short[0];
+      else slot_grant[0] = job1_older ? 1'b0 : (job0_older ? 1'b1 : seq_last_job);
+      slot_grant[1] = !slot_grant[0];
+    end else begin
+      slot_grant[0] = job0_ready;
+      slot_grant[1] = job1_ready;
+    end
+  end
+  assign svc_op_ready = service_wins && !service_program_ready;
+
+  wire signed [CREDIT_W-1:0] credit_sum = seq_credit + CREDIT_GAIN -
+      (service_charged ? CREDIT_COST : {CREDIT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_credit   <= CREDIT_MAX;
+      seq_last_job <= 1'b1;
+    end else begin
+      seq_credit <= (credit_sum > CREDIT_MAX) ? CREDIT_MAX : credit_sum;
+      if (slot_grant[0]) seq_last_job <= 1'b0;
+      else if (slot_grant[1]) seq_last_job <= 1'b1;
+    end
+  end
+
+  // issue register
+  reg [LOP_W-1:0] raw_op;
+  always @(*) begin
+    raw_op = svc_op;
+    raw_op[LOP_SLOT+:2] = SERVICE;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid <= 1'b0;
+      op <= {LOP_W{1'b0}};
+    end else begin
+      op_valid <= (|slot_grant) || svc_op_ready;
+      if (slot_grant[0]) op <= slot_op[0+:LOP_W];
+      else if (slot_grant[1]) op <= slot_op[LOP_W+:LOP_W];
+      else if (slot_grant[SERVICE]) op <= slot_op[SERVICE*LOP_W+:LOP_W];
+      else if (svc_op_ready) op <= raw_op;
+    end
+  end
+
+  assign svc_fence = fence_valid && (fence_slot == SERVICE) && !slot_busy[SERVICE];
+
+endmodule

@@ -1,0 +1,628 @@
+// Program engine of one sequencer slot.
+//
+// The engine takes one product descriptor and walks it through the steps of a
+// Montgomery product as a stream of lane operations, one candidate per cycle:
+// h, mu, the first extension (split tail, split m_r, ordinary targets), xi, the
+// second extension, and the left and right results. A step that needs the
+// results of the step before it waits for the slot's fences to return, and the
+// other slots issue in the meantime.
+module sjp_seq_slot (
+    clk,
+    rst_n,
+    prg_valid,
+    prg_desc,
+    prg_ready,
+    prg_done,
+    hazard_clear,
+    slot_busy,
+    slot_reads_issued,
+    slot_start,
+    slot_desc,
+    op_ready,
+    op_short,
+    op_word,
+    op_grant,
+    fence_valid,
+    fence_slot,
+    tree_valid,
+    tree_slot,
+    tree_tag,
+    tree_value,
+    rs_q_valid,
+    rs_q,
+    rs_z_written
+);
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
+  parameter SLOT_INDEX = 0;
+
+  // Each module uses only part of the shared parameter set.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sjp_params.vh"
+  `include "sjp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  `include "sjp_tables.vh"
+
+  input clk;
+  input rst_n;
+
+  input prg_valid;
+  input [PRG_W-1:0] prg_desc;
+  output prg_ready;
+  output reg prg_done;
+
+  input hazard_clear;
+  output slot_busy;
+  output slot_reads_issued;
+  output reg slot_start;
+  output reg [PRG_W-1:0] slot_desc;
+
+  output op_ready;
+  output op_short;
+  output reg [LOP_W-1:0] op_word;
+  input op_grant;
+
+  input fence_valid;
+  input [1:0] fence_slot;
+  input tree_valid;
+  input [1:0] tree_slot;
+  input tree_tag;
+  input [31:0] tree_value;
+
+  input rs_q_valid;
+  input [31:0] rs_q;
+  input rs_z_written;
+
+  localparam [1:0] SLOT_ID = SLOT_INDEX;
+  localparam FENCE_W = 3;
+  localparam INDEX_W = 8;
+
+  // steps
+  localparam STATE_W = 5;
+  localparam [STATE_W-1:0] S_IDLE = 5'd0;
+  localparam [STATE_W-1:0] S_HAZARD = 5'd1;
+  localparam [STATE_W-1:0] S_HL = 5'd2;
+  localparam [STATE_W-1:0] S_HR = 5'd3;
+  localparam [STATE_W-1:0] S_MU = 5'd4;
+  localparam [STATE_W-1:0] S_E1T = 5'd5;
+  localparam [STATE_W-1:0] S_E1M = 5'd6;
+  localparam [STATE_W-1:0] S_E1O = 5'd7;
+  localparam [STATE_W-1:0] S_XA = 5'd8;
+  localparam [STATE_W-1:0] S_XB = 5'd9;
+  localparam [STATE_W-1:0] S_E2T = 5'd10;
+  localparam [STATE_W-1:0] S_E2M = 5'd11;
+  localparam [STATE_W-1:0] S_E2O = 5'd12;
+  localparam [STATE_W-1:0] S_ZR = 5'd13;
+  localparam [STATE_W-1:0] S_ZQ = 5'd14;
+  localparam [STATE_W-1:0] S_ZT = 5'd15;
+  localparam [STATE_W-1:0] S_DRAIN = 5'd16;
+
+  // scratch vectors of this slot
+  localparam SCRATCH_H = (VEC_SLOT_BASE + SLOT_INDEX * SLOT_VECS) * VEC_WORDS;
+  localparam SCRATCH_MU = SCRATCH_H + VEC_WORDS;
+  localparam SCRATCH_S = SCRATCH_MU + ROWS;
+  localparam SCRATCH_T = SCRATCH_H + 2 * VEC_WORDS;
+  localparam SCRATCH_XI = SCRATCH_T + ROWS;
+
+  localparam SPLIT_RIGHT_SOURCES = CRAM_SPLIT + (CLASSES + 1) * ROWS;
+  localparam SPLIT_MR_OFFSET = CLASSES * ROWS;
+
+  // sized addresses and offsets
+  localparam [31:0] W_H_FULL = SCRATCH_H;
+  localparam [WADDR_W-1:0] W_H = W_H_FULL[WADDR_W-1:0];
+  localparam [31:0] W_H_RIGHT_FULL = SCRATCH_H + ROWS;
+  localparam [WADDR_W-1:0] W_H_RIGHT = W_H_RIGHT_FULL[WADDR_W-1:0];
+  localparam [31:0] W_MU_FULL = SCRATCH_MU;
+  localparam [WADDR_W-1:0] W_MU = W_MU_FULL[WADDR_W-1:0];
+  localparam [31:0] W_S_FULL = SCRATCH_S;
+  localparam [WADDR_W-1:0] W_S = W_S_FULL[WADDR_W-1:0];
+  localparam [31:0] W_T_FULL = SCRATCH_T;
+  localparam [WADDR_W-1:0] W_T = W_T_FULL[WADDR_W-1:0];
+  localparam [31:0] W_XI_FULL = SCRATCH_XI;
+  localparam [WADDR_W-1:0] W_XI = W_XI_FULL[WADDR_W-1:0];
+  localparam [31:0] W_ROWS_FULL = ROWS;
+  localparam [WADDR_W-1:0] W_ROWS = W_ROWS_FULL[WADDR_W-1:0];
+  localparam [31:0] W_VEC_WORDS_FULL = VEC_WORDS;
+  localparam [WADDR_W-1:0] W_VEC_WORDS = W_VEC_WORDS_FULL[WADDR_W-1:0];
+  localparam [31:0] C_ROWS_FULL = ROWS;
+  localparam [CADDR_W-1:0] C_ROWS = C_ROWS_FULL[CADDR_W-1:0];
+  localparam [31:0] C_K_MAX_FULL = K_MAX;
+  localparam [CADDR_W-1:0] C_K_MAX = C_K_MAX_FULL[CADDR_W-1:0];
+  localparam [31:0] C_MAT1_FULL = CRAM_MAT1;
+  localparam [CADDR_W-1:0] C_MAT1 = C_MAT1_FULL[CADDR_W-1:0];
+  localparam [31:0] C_MAT2_FULL = CRAM_MAT2;
+  localparam [CADDR_W-1:0] C_MAT2 = C_MAT2_FULL[CADDR_W-1:0];
+  localparam [31:0] C_SPLIT_LEFT_FULL = CRAM_SPLIT;
+  localparam [CADDR_W-1:0] C_SPLIT_LEFT = C_SPLIT_LEFT_FULL[CADDR_W-1:0];
+  localparam [31:0] C_SPLIT_RIGHT_FULL = SPLIT_RIGHT_SOURCES;
+  localparam [CADDR_W-1:0] C_SPLIT_RIGHT = C_SPLIT_RIGHT_FULL[CADDR_W-1:0];
+  localparam [31:0] C_SPLIT_MR_FULL = SPLIT_MR_OFFSET;
+  localparam [CADDR_W-1:0] C_SPLIT_MR = C_SPLIT_MR_FULL[CADDR_W-1:0];
+  localparam [31:0] C_CRAM_BANK_FULL = CRAM_BANK;
+  localparam [CADDR_W-1:0] C_CRAM_BANK = C_CRAM_BANK_FULL[CADDR_W-1:0];
+  localparam [31:0] C_CRAM_CLASS_FULL = CRAM_CLASS;
+  localparam [CADDR_W-1:0] C_CRAM_CLASS = C_CRAM_CLASS_FULL[CADDR_W-1:0];
+  localparam [31:0] C_BANK_WORDS_FULL = BANK_WORDS;
+  localparam [CADDR_W-1:0] C_BANK_WORDS = C_BANK_WORDS_FULL[CADDR_W-1:0];
+  localparam [31:0] C_CLASS_WORDS_FULL = 5 * ROWS;
+  localparam [CADDR_W-1:0] C_CLASS_WORDS = C_CLASS_WORDS_FULL[CADDR_W-1:0];
+  localparam [31:0] C_BANK_C_FULL = BK_C * ROWS;
+  localparam [CADDR_W-1:0] C_BANK_C = C_BANK_C_FULL[CADDR_W-1:0];
+  localparam [31:0] C_BANK_B_FULL = BK_B * ROWS;
+  localparam [CADDR_W-1:0] C_BANK_B = C_BANK_B_FULL[CADDR_W-1:0];
+  localparam [31:0] C_BANK_R2_FULL = BK_R2 * ROWS;
+  localparam [CADDR_W-1:0] C_BANK_R2 = C_BANK_R2_FULL[CADDR_W-1:0];
+  localparam [31:0] C_CLASS_A_FULL = CK_A * ROWS;
+  localparam [CADDR_W-1:0] C_CLASS_A = C_CLASS_A_FULL[CADDR_W-1:0];
+  localparam [31:0] C_CLASS_K1_FULL = CK_K1 * ROWS;
+  localparam [CADDR_W-1:0] C_CLASS_K1 = C_CLASS_K1_FULL[CADDR_W-1:0];
+  localparam [31:0] C_CLASS_E_FULL = CK_E * ROWS;
+  localparam [CADDR_W-1:0] C_CLASS_E = C_CLASS_E_FULL[CADDR_W-1:0];
+  localparam [31:0] LAST_LANE_FULL = LANES - 1;
+  localparam [LANE_W-1:0] LAST_LANE = LAST_LANE_FULL[LANE_W-1:0];
+
+  // operand routing of step one
+  localparam [1:0] ROUTE_A_WRAM = 2'd0;
+  localparam [1:0] ROUTE_A_ONE = 2'd1;
+  localparam [1:0] ROUTE_B_WRAM = 2'd0;
+  localparam [1:0] ROUTE_B_R2 = 2'd1;
+  localparam [1:0] ROUTE_B_ONE = 2'd2;
+
+  // tail moduli per class
+  wire [11:0] tail_c_left [1:CLASSES];
+  wire [11:0] tail_c_right[1:CLASSES];
+  genvar class_g;
+  generate
+    for (class_g = 1; class_g <= CLASSES; class_g = class_g + 1) begin : g_tail_c
+      localparam [31:0] LEFT_INDEX = 2 * LANES * class_g;
+      localparam [31:0] RIGHT_INDEX = 2 * LANES * class_g + 1;
+      assign tail_c_left[class_g]  = sjp_modulus_c(LEFT_INDEX[8:0]);
+      assign tail_c_right[class_g] = sjp_modulus_c(RIGHT_INDEX[8:0]);
+    end
+  endgenerate
+
+  reg [STATE_W-1:0] seq_state;
+  reg [ROW_W-1:0] seq_row;
+  reg [LANE_W-1:0] seq_src_lane;
+  reg [ROW_W-1:0] seq_src_row;
+  reg [INDEX_W-1:0] seq_src_index;
+  reg [ROW_W-1:0] seq_target;
+  reg [CADDR_W-1:0] seq_mat_offset;
+  reg [FENCE_W-1:0] seq_fences;
+  reg [31:0] seq_tail_value;
+  reg seq_tail_valid;
+
+  // program constants
+  reg [ROW_W-1:0] seq_class;
+  reg [11:0] seq_tail_c_left;
+  reg [11:0] seq_tail_c_right;
+  reg [CADDR_W-1:0] seq_bank_base;
+  reg [CADDR_W-1:0] seq_class_base;
+  reg [WADDR_W-1:0] seq_a_addr;
+  reg [WADDR_W-1:0] seq_b_addr;
+  reg [WADDR_W-1:0] seq_z_addr;
+  reg [1:0] seq_route_a;
+  reg [1:0] seq_route_b;
+
+  // descriptor fields
+  wire [CLASS_W-1:0] desc_class = prg_desc[PRG_CLASS+:CLASS_W];
+  wire [BANK_W-1:0] desc_bank = prg_desc[PRG_BANK+:BANK_W];
+  wire [1:0] desc_x_src = prg_desc[PRG_X_SRC+:2];
+  wire [1:0] desc_y_src = prg_desc[PRG_Y_SRC+:2];
+  wire [VEC_W-1:0] desc_x = prg_desc[PRG_X+:VEC_W];
+  wire [VEC_W-1:0] desc_y = prg_desc[PRG_Y+:VEC_W];
+  wire [VEC_W-1:0] desc_z = prg_desc[PRG_Z+:VEC_W];
+
+  // step one routing: a WRAM vector goes to A whenever there is one
+  reg [1:0] route_a;
+  reg [1:0] route_b;
+  reg [VEC_W-1:0] route_a_vec;
+  reg [VEC_W-1:0] route_b_vec;
+  always @(*) begin
+    route_a = ROUTE_A_ONE;
+    route_b = ROUTE_B_ONE;
+    route_a_vec = desc_x;
+    route_b_vec = desc_y;
+    if (desc_x_src == SRC_WRAM) begin
+      route_a = ROUTE_A_WRAM;
+      route_a_vec = desc_x;
+      if (desc_y_src == SRC_WRAM) route_b = ROUTE_B_WRAM;
+      else if (desc_y_src == SRC_BANK_R2) route_b = ROUTE_B_R2;
+    end else if (desc_y_src == SRC_WRAM) begin
+      route_a = ROUTE_A_WRAM;
+      route_a_vec = desc_y;
+      if (desc_x_src == SRC_BANK_R2) route_b = ROUTE_B_R2;
+    end else if (desc_x_src == SRC_BANK_R2 || desc_y_src == SRC_BANK_R2) begin
+      route_b = ROUTE_B_R2;
+    end
+  end
+
+  wire [CLASS_W-1:0] class_less_one = desc_class - 1'b1;
+  wire [CADDR_W-1:0] desc_bank_wide = {{(CADDR_W - BANK_W) {1'b0}}, desc_bank};
+  wire [CADDR_W-1:0] desc_class_wide = {{(CADDR_W - CLASS_W) {1'b0}}, class_less_one};
+  wire [CADDR_W-1:0] desc_bank_base = C_CRAM_BANK + desc_bank_wide * C_BANK_WORDS;
+  wire [CADDR_W-1:0] desc_class_base = C_CRAM_CLASS + desc_class_wide * C_CLASS_WORDS;
+  wire [WADDR_W-1:0] route_a_wide = {{(WADDR_W - VEC_W) {1'b0}}, route_a_vec};
+  wire [WADDR_W-1:0] route_b_wide = {{(WADDR_W - VEC_W) {1'b0}}, route_b_vec};
+  wire [WADDR_W-1:0] desc_z_wide = {{(WADDR_W - VEC_W) {1'b0}}, desc_z};
+
+  // step progress
+  wire [ROW_W-1:0] last_row = seq_class;
+  wire row_is_last = (seq_row == last_row);
+  wire source_is_last = (seq_src_row == last_row);
+  wire target_is_last = (seq_target == last_row - 1'b1);
+  wire fences_clear = (seq_fences == {FENCE_W{1'b0}});
+
+  // A step waits for the fences of the steps it reads. The independent half
+  // of xi and of the left result is issued ahead of that wait.
+  reg step_go;
+  always @(*) begin
+    case (seq_state)
+      S_HL, S_HR, S_XA, S_ZR: step_go = 1'b1;
+      S_MU, S_E1T, S_E1M, S_E1O, S_E2T, S_E2M, S_E2O: step_go = fences_clear;
+      S_XB, S_ZT: step_go = fences_clear && seq_tail_valid;
+      S_ZQ: step_go = rs_q_valid;
+      default: step_go = 1'b0;
+    endcase
+  end
+
+  assign op_ready = step_go;
+  assign op_short = step_go && (seq_state != S_E1O) && (seq_state != S_E2O);
+  assign prg_ready = (seq_state == S_IDLE);
+  assign slot_busy = (seq_state != S_IDLE);
+  assign slot_reads_issued = (seq_state != S_IDLE) && (seq_state != S_HAZARD) &&
+      (seq_state != S_HL) && (seq_state != S_HR);
+
+  // operation fields
+  reg op_clear;
+  reg op_last;
+  reg op_fence;
+  reg op_all_lanes;
+  reg [1:0] op_sel_a;
+  reg [1:0] op_sel_b;
+  reg op_mod_bcast;
+  reg [11:0] op_mod_c;
+  reg op_base;
+  reg op_dst_wram;
+  reg op_dst_tree;
+  reg op_tree_tag;
+  reg op_bus_from_lane;
+  reg [31:0] op_bus;
+  reg [ACC_W-1:0] op_acc;
+  reg [ROW_W-1:0] op_row;
+  reg [LANE_W-1:0] op_bus_lane;
+  reg [WADDR_W-1:0] op_wa0;
+  reg [WADDR_W-1:0] op_wa1;
+  reg [WADDR_W-1:0] op_wd;
+  reg [CADDR_W-1:0] op_ca;
+
+  wire [WADDR_W-1:0] row_offset = {{(WADDR_W - ROW_W) {1'b0}}, seq_row};
+  wire [CADDR_W-1:0] row_offset_c = {{(CADDR_W - ROW_W) {1'b0}}, seq_row};
+  wire [WADDR_W-1:0] src_row_offset = {{(WADDR_W - ROW_W) {1'b0}}, seq_src_row};
+  wire [WADDR_W-1:0] target_offset = {{(WADDR_W - ROW_W) {1'b0}}, seq_target};
+  wire [CADDR_W-1:0] src_index_offset = {{(CADDR_W - INDEX_W) {1'b0}}, seq_src_index};
+  wire [WADDR_W-1:0] base_offset = (seq_state == S_HR) ? W_ROWS : {WADDR_W{1'b0}};
+  wire [CADDR_W-1:0] base_offset_c = (seq_state == S_HR) ? C_ROWS : {CADDR_W{1'b0}};
+  wire [ROW_W-1:0] split_tail = seq_class - 1'b1;
+  wire [CADDR_W-1:0] split_tail_offset = {{(CADDR_W - ROW_W) {1'b0}}, split_tail} * C_ROWS;
+
+  always @(*) begin
+    op_clear = 1'b1;
+    op_last = 1'b1;
+    op_fence = 1'b0;
+    op_all_lanes = !row_is_last;
+    op_sel_a = SEL_A_WRAM;
+    op_sel_b = SEL_B_CRAM;
+    op_mod_bcast = 1'b0;
+    op_mod_c = 12'd0;
+    op_base = 1'b0;
+    op_dst_wram = 1'b1;
+    op_dst_tree = 1'b0;
+    op_tree_tag = TREE_TAG_TAIL;
+    op_bus_from_lane = 1'b0;
+    op_bus = 32'd0;
+    op_acc = seq_row;
+    op_row = seq_row;
+    op_bus_lane = {LANE_W{1'b0}};
+    op_wa0 = W_H + row_offset;
+    op_wa1 = W_H + row_offset;
+    op_wd = W_H + row_offset;
+    op_ca = seq_bank_base + row_offset_c;
+    case (seq_state)
+      // h = x*y in both bases
+      S_HL, S_HR: begin
+        op_base = (seq_state == S_HR);
+        op_fence = (seq_state == S_HL) && row_is_last;
+        op_wd = W_H + base_offset + row_offset;
+        op_wa0 = seq_a_addr + base_offset + row_offset;
+        op_wa1 = seq_b_addr + base_offset + row_offset;
+        op_ca = seq_bank_base + C_BANK_R2 + base_offset_c + row_offset_c;
+        if (seq_route_a == ROUTE_A_ONE) begin
+          op_sel_a = SEL_A_BUS;
+          op_bus   = 32'd1;
+        end
+        case (seq_route_b)
+          ROUTE_B_WRAM: op_sel_b = SEL_B_WRAM;
+          ROUTE_B_R2: op_sel_b = SEL_B_CRAM;
+          default: op_sel_b = SEL_B_ONE;
+        endcase
+      end
+
+      // mu = h*C, left
+      S_MU: begin
+        op_fence = row_is_last;
+        op_wa0 = W_H + row_offset;
+        op_ca = seq_bank_base + C_BANK_C + row_offset_c;
+        op_wd = W_MU + row_offset;
+      end
+
+      // split partials of the tail and of m_r
+      S_E1T, S_E1M, S_E2T, S_E2M: begin
+        op_clear = (seq_row == {ROW_W{1'b0}});
+        op_last = row_is_last;
+        op_dst_wram = 1'b0;
+        op_dst_tree = 1'b1;
+        op_mod_bcast = 1'b1;
+        op_base = (seq_state == S_E2T) || (seq_state == S_E2M);
+        op_wa0 = (op_base ? W_XI : W_MU) + row_offset;
+        if (seq_state == S_E1T || seq_state == S_E2T) begin
+          op_acc = seq_class;
+          op_tree_tag = TREE_TAG_TAIL;
+          op_mod_c = op_base ? seq_tail_c_left : seq_tail_c_right;
+          op_ca = (op_base ? C_SPLIT_RIGHT : C_SPLIT_LEFT) + split_tail_offset + row_offset_c;
+        end else begin
+          op_acc = seq_class + 1'b1;
+          op_tree_tag = TREE_TAG_MR;
+          op_mod_c = 12'd0;
+          op_ca = (op_base ? C_SPLIT_RIGHT : C_SPLIT_LEFT) + C_SPLIT_MR + row_offset_c;
+        end
+      end
+
+      // ordinary extension targets
+      S_E1O, S_E2O: begin
+        op_base = (seq_state == S_E1O);
+        op_all_lanes = 1'b1;
+        op_clear = (seq_src_index == {INDEX_W{1'b0}});
+        op_last = source_is_last;
+        op_fence = source_is_last && target_is_last;
+        op_dst_wram = source_is_last;
+        op_sel_a = SEL_A_BUS;
+        op_bus_from_lane = 1'b1;
+        op_bus_lane = seq_src_lane;
+        op_acc = seq_target;
+        op_row = seq_target;
+        if (seq_state == S_E1O) begin
+          op_wa0 = W_MU + src_row_offset;
+          op_ca  = C_MAT1 + seq_mat_offset + src_index_offset;
+          op_wd  = W_S + target_offset;
+        end else begin
+          op_wa0 = W_XI + src_row_offset;
+          op_ca  = C_MAT2 + seq_mat_offset + src_index_offset;
+          op_wd  = W_T + target_offset;
+        end
+      end
+
+      // xi = h*A + s*B, right
+      S_XA, S_XB: begin
+        op_base = 1'b1;
+        op_clear = (seq_state == S_XA);
+        op_last = (seq_state == S_XB);
+        op_dst_wram = (seq_state == S_XB);
+        op_fence = (seq_state == S_XB) && row_is_last;
+        op_wd = W_XI + row_offset;
+        if (seq_state == S_XA) begin
+          op_wa0 = W_H_RIGHT + row_offset;
+          op_ca  = seq_class_base + C_CLASS_A + row_offset_c;
+        end else begin
+          op_wa0 = W_S + row_offset;
+          op_ca  = seq_bank_base + C_BANK_B + row_offset_c;
+          if (row_is_last) begin
+            op_sel_a = SEL_A_BUS;
+            op_bus   = seq_tail_value;
+          end
+        end
+      end
+
+      // z = K1*(m - q) + K1*t, left
+      S_ZQ, S_ZT: begin
+        op_clear = (seq_state == S_ZQ);
+        op_last = (seq_state == S_ZT);
+        op_dst_wram = (seq_state == S_ZT);
+        op_fence = (seq_state == S_ZT) && row_is_last;
+        op_wd = seq_z_addr + row_offset;
+        op_wa0 = W_T + row_offset;
+        op_ca = seq_class_base + C_CLASS_K1 + row_offset_c;
+        if (seq_state == S_ZQ) begin
+          op_sel_a = SEL_A_MSUB;
+          op_bus   = rs_q;
+        end else if (row_is_last) begin
+          op_sel_a = SEL_A_BUS;
+          op_bus   = seq_tail_value;
+        end
+      end
+
+      // z = xi*E, right
+      S_ZR: begin
+        op_base = 1'b1;
+        op_wa0  = W_XI + row_offset;
+        op_ca   = seq_class_base + C_CLASS_E + row_offset_c;
+        op_wd   = seq_z_addr + W_ROWS + row_offset;
+      end
+
+      default: begin
+        op_dst_wram = 1'b0;
+      end
+    endcase
+  end
+
+  always @(*) begin
+    op_word = {LOP_W{1'b0}};
+    op_word[LOP_SLOT+:2] = SLOT_ID;
+    op_word[LOP_KIND+:2] = LOP_KIND_MAC;
+    op_word[LOP_CLEAR] = op_clear;
+    op_word[LOP_LAST] = op_last;
+    op_word[LOP_FENCE] = op_fence;
+    op_word[LOP_ALL_LANES] = op_all_lanes;
+    op_word[LOP_SEL_A+:2] = op_sel_a;
+    op_word[LOP_SEL_B+:2] = op_sel_b;
+    op_word[LOP_MOD_BCAST] = op_mod_bcast;
+    op_word[LOP_BASE] = op_base;
+    op_word[LOP_DST_WRAM] = op_dst_wram;
+    op_word[LOP_DST_TREE] = op_dst_tree;
+    op_word[LOP_TREE_TAG] = op_tree_tag;
+    op_word[LOP_BUS_FROM_LANE] = op_bus_from_lane;
+    op_word[LOP_MOD_C+:12] = op_mod_c;
+    op_word[LOP_BUS+:32] = op_bus;
+    op_word[LOP_ACC+:ACC_W] = op_acc;
+    op_word[LOP_ROW+:ROW_W] = op_row;
+    op_word[LOP_BUS_LANE+:LANE_W] = op_bus_lane;
+    op_word[LOP_WA0+:WADDR_W] = op_wa0;
+    op_word[LOP_WA1+:WADDR_W] = op_wa1;
+    op_word[LOP_WD+:WADDR_W] = op_wd;
+    op_word[LOP_CA+:CADDR_W] = op_ca;
+  end
+
+  // fence count
+  wire fence_issued = op_grant && op_fence;
+  // Raw service ops fence the same slot while the program engine is idle, so
+  // only fences of our own program count.
+  wire fence_returned = fence_valid && (fence_slot == SLOT_ID) && (seq_state != S_IDLE);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_fences <= {FENCE_W{1'b0}};
+    end else if (fence_issued && !fence_returned) begin
+      seq_fences <= seq_fences + 1'b1;
+    end else if (!fence_issued && fence_returned) begin
+      seq_fences <= seq_fences - 1'b1;
+    end
+  end
+
+  // tail value from the adder tree
+  wire tail_clear = op_grant && (seq_state == S_E1T || seq_state == S_E2T) &&
+      (seq_row == {ROW_W{1'b0}});
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_tail_valid <= 1'b0;
+      seq_tail_value <= 32'd0;
+    end else if (tree_valid && tree_slot == SLOT_ID && tree_tag == TREE_TAG_TAIL) begin
+      seq_tail_valid <= 1'b1;
+      seq_tail_value <= tree_value;
+    end else if (tail_clear) begin
+      seq_tail_valid <= 1'b0;
+    end
+  end
+
+  // program constants at accept
+  wire accept = prg_valid && prg_ready;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_desc <= {PRG_W{1'b0}};
+      seq_class <= {ROW_W{1'b0}};
+      seq_tail_c_left <= 12'd0;
+      seq_tail_c_right <= 12'd0;
+      seq_bank_base <= {CADDR_W{1'b0}};
+      seq_class_base <= {CADDR_W{1'b0}};
+      seq_a_addr <= {WADDR_W{1'b0}};
+      seq_b_addr <= {WADDR_W{1'b0}};
+      seq_z_addr <= {WADDR_W{1'b0}};
+      seq_route_a <= ROUTE_A_WRAM;
+      seq_route_b <= ROUTE_B_WRAM;
+    end else if (accept) begin
+      slot_desc <= prg_desc;
+      seq_class <= desc_class[ROW_W-1:0];
+      seq_tail_c_left <= tail_c_left[desc_class];
+      seq_tail_c_right <= tail_c_right[desc_class];
+      seq_bank_base <= desc_bank_base;
+      seq_class_base <= desc_class_base;
+      seq_a_addr <= route_a_wide * W_VEC_WORDS;
+      seq_b_addr <= route_b_wide * W_VEC_WORDS;
+      seq_z_addr <= desc_z_wide * W_VEC_WORDS;
+      seq_route_a <= route_a;
+      seq_route_b <= route_b;
+    end
+  end
+
+  // step walk
+  wire row_step = op_grant && (seq_state != S_E1O) && (seq_state != S_E2O);
+  wire ordinary_step = op_grant && (seq_state == S_E1O || seq_state == S_E2O);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state <= S_IDLE;
+      seq_row <= {ROW_W{1'b0}};
+      seq_src_lane <= {LANE_W{1'b0}};
+      seq_src_row <= {ROW_W{1'b0}};
+      seq_src_index <= {INDEX_W{1'b0}};
+      seq_target <= {ROW_W{1'b0}};
+      seq_mat_offset <= {CADDR_W{1'b0}};
+      slot_start <= 1'b0;
+      prg_done <= 1'b0;
+    end else begin
+      slot_start <= 1'b0;
+      prg_done   <= 1'b0;
+
+      if (row_step) begin
+        if (row_is_last) begin
+          seq_row <= {ROW_W{1'b0}};
+          case (seq_state)
+            S_HL: seq_state <= S_HR;
+            S_HR: seq_state <= S_MU;
+            S_MU: seq_state <= S_E1T;
+            S_E1T: seq_state <= S_E1M;
+            S_E1M: seq_state <= S_E1O;
+            S_XA: seq_state <= S_XB;
+            S_XB: seq_state <= S_E2T;
+            S_E2T: seq_state <= S_E2M;
+            S_E2M: seq_state <= S_E2O;
+            S_ZR: seq_state <= S_ZQ;
+            S_ZQ: seq_state <= S_ZT;
+            default: seq_state <= S_DRAIN;
+          endcase
+        end else begin
+          seq_row <= seq_row + 1'b1;
+        end
+      end
+
+      if (ordinary_step) begin
+        if (target_is_last) begin
+          seq_target <= {ROW_W{1'b0}};
+          seq_mat_offset <= {CADDR_W{1'b0}};
+          if (source_is_last) begin
+            seq_src_lane <= {LANE_W{1'b0}};
+            seq_src_row <= {ROW_W{1'b0}};
+            seq_src_index <= {INDEX_W{1'b0}};
+            seq_state <= (seq_state == S_E1O) ? S_XA : S_ZR;
+          end else begin
+            seq_src_index <= seq_src_index + 1'b1;
+            if (seq_src_lane == LAST_LANE) begin
+              seq_src_lane <= {LANE_W{1'b0}};
+              seq_src_row  <= seq_src_row + 1'b1;
+            end else begin
+              seq_src_lane <= seq_src_lane + 1'b1;
+            end
+          end
+        end else begin
+          seq_target <= seq_target + 1'b1;
+          seq_mat_offset <= seq_mat_offset + C_K_MAX;
+        end
+      end
+
+      case (seq_state)
+        S_IDLE:  if (accept) seq_state <= S_HAZARD;
+        S_HAZARD:
+        if (hazard_clear) begin
+          seq_state  <= S_HL;
+          slot_start <= 1'b1;
+        end
+        S_DRAIN:
+        if (fences_clear && rs_z_written) begin
+          seq_state <= S_IDLE;
+          prg_done  <= 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+endmodule
