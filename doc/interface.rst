@@ -76,10 +76,12 @@ Reset
 ``rst_n`` is the ARESETn of both AXI interfaces, so the interconnect and
 the memory behind the master must be reset with the block. A response to a
 transaction issued before reset must not arrive after it. While ``rst_n``
-is low, and in the clock cycle in which it is sampled high for the first
-time after being low, the block drives every ``valid`` and ``ready``
-output low, accepts no transfer and does not raise ``irq``. From the next
-cycle on the slave accepts register accesses.
+is low, the block drives every ``valid`` and ``ready`` output low, accepts
+no transfer and does not raise ``irq``. The reset is released inside the
+block through a two-stage synchronizer, so this holds for two more cycles
+after ``rst_n`` is first sampled high. A register access presented in the
+first cycle after reset waits for ``awready`` or ``arready`` and completes
+normally, and every register reads its reset value.
 
 Reset clears every queue, every context and every bank, so all contexts
 are empty afterwards. The block then runs its initialization on its own.

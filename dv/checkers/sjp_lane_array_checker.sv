@@ -158,7 +158,7 @@ module sjp_lane_array_checker #(
   ));
 
   // no transfer accepted in reset, checked from the second edge of a reset
-  logic reset_held;
+  logic reset_held = 1'b0;
 
   always @(posedge clk) begin
     reset_held <= !rst_n;

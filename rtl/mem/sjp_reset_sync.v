@@ -11,7 +11,11 @@ module sjp_reset_sync #(
 
   `include "sjp_params.vh"
 
+  // The last stage drives the asynchronous resets of the block, which is the
+  // purpose of this cell.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_stage;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

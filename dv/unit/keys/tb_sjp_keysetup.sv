@@ -409,7 +409,7 @@ module tb_sjp_keysetup;
       always @(negedge clk) begin
         if (cram_snap) begin
           for (int a = 0; a < CRAM_DEPTH; a++)
-          cram_image[lane_g][a] = dut_lanes.g_lane[lane_g].u_lane.u_cram.ram_array[a];
+          cram_image[lane_g][a] = dut_lanes.g_lane[lane_g].u_lane.u_cram.g_model.ram_array[a];
         end
       end
     end
@@ -424,11 +424,11 @@ module tb_sjp_keysetup;
   endtask
 
   function automatic bit [63:0] ks_word(int address);
-    return dut_store.u_ram.ram_array[address];
+    return dut_store.u_ram.g_model.ram_array[address];
   endfunction
 
   function automatic bit [31:0] rs_word(int address);
-    return dut_seq.u_redundant.u_store.ram_array[address];
+    return dut_seq.u_redundant.u_store.g_model.ram_array[address];
   endfunction
 
   // ------------------------------------------------------------------

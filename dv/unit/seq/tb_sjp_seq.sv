@@ -274,18 +274,18 @@ module tb_sjp_seq;
       always @(negedge clk) begin
         if (cram_load) begin
           for (int a = 0; a < CRAM_DEPTH; a++)
-          dut_lanes.g_lane[lane_g].u_lane.u_cram.ram_array[a] = cram_image[lane_g][a];
+          dut_lanes.g_lane[lane_g].u_lane.u_cram.g_model.ram_array[a] = cram_image[lane_g][a];
         end
         if (backdoor_go) begin
           foreach (backdoor_queue[e]) begin
             if (backdoor_queue[e].lane == lane_g) begin
               if (backdoor_queue[e].to_cram)
-                dut_lanes.g_lane[lane_g].u_lane.u_cram.ram_array[backdoor_queue[e].address] =
+                dut_lanes.g_lane[lane_g].u_lane.u_cram.g_model.ram_array[backdoor_queue[e].address] =
                     backdoor_queue[e].data;
               else begin
-                dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.ram_array[backdoor_queue[e].address] =
+                dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.g_model.ram_array[backdoor_queue[e].address] =
                     backdoor_queue[e].data;
-                dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy1.ram_array[backdoor_queue[e].address] =
+                dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy1.g_model.ram_array[backdoor_queue[e].address] =
                     backdoor_queue[e].data;
               end
             end
@@ -295,7 +295,7 @@ module tb_sjp_seq;
           if (read_go[s]) begin
             for (int w = 0; w < READ_WINDOW; w++)
             read_window[s][lane_g][w] =
-                  dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.ram_array[read_vector[s]*VEC_WORDS+w];
+                  dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.g_model.ram_array[read_vector[s]*VEC_WORDS+w];
           end
         end
       end
@@ -360,11 +360,11 @@ module tb_sjp_seq;
   int bank_class[BANKS];
 
   function automatic void rs_write(int address, bit [31:0] data);
-    dut_seq.u_redundant.u_store.ram_array[address] = data;
+    dut_seq.u_redundant.u_store.g_model.ram_array[address] = data;
   endfunction
 
   function automatic bit [31:0] rs_read(int address);
-    return dut_seq.u_redundant.u_store.ram_array[address];
+    return dut_seq.u_redundant.u_store.g_model.ram_array[address];
   endfunction
 
   // pseudo-residue: add the modulus when the sum still fits

@@ -1,0 +1,4 @@
+-F sjp.f
+-GLANES=8
+-GCONTEXTS=4
+-GMAX_BITS=2048

@@ -1,0 +1,58 @@
+# Serenje-PKA on IHP SG13G2 in the OpenROAD flow scripts
+# DESIGN picks the top module (a unit can be built alone) and SIZE the build.
+
+SJP_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))..)
+SJP_RTL := $(SJP_ROOT)/rtl
+
+DESIGN ?= sjp_top
+SIZE ?= large
+
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME = $(DESIGN)
+export DESIGN_NICKNAME = $(DESIGN)_$(SIZE)
+
+# sources and build parameters from the file lists
+# The SRAM tiles are used by the RAM wrappers under SYNTHESIS only.
+SJP_FILES = $(addprefix $(SJP_RTL)/,$(shell grep -E '\.s?v$$' $(SJP_RTL)/sjp.f))
+export VERILOG_FILES = $(sort $(wildcard $(SJP_FILES) $(SJP_RTL)/mem/sjp_sram_*.v))
+export VERILOG_INCLUDE_DIRS = $(SJP_RTL)/include
+export VERILOG_TOP_PARAMS = $(shell sed -n 's/^-G\([A-Z_]*\)=\([0-9]*\)$$/\1 \2/p' $(SJP_RTL)/sjp_$(SIZE).f)
+export SDC_FILE = $(SJP_ROOT)/syn/sjp.sdc
+
+# synthesis
+# We skip the generic ABC pass because it turns wide adders into ripple chains.
+# The flow still maps through ABC against the cell library afterwards.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# timing corners (1.08 V, 125 C and 1.32 V, -40 C)
+export CORNERS = slow fast
+
+# SRAM macros
+# The RAM wrappers in rtl/mem tile every array over 4,096 bits from these
+# under SYNTHESIS. The list holds every tile shape, used or not.
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS ?= \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_1P_1024x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x32_c2_bm_bist \
+  RM_IHPSG13_1P_256x64_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x32_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
+  RM_IHPSG13_2P_64x32_c2
+
+export ADDITIONAL_LEFS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_GDS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export ADDITIONAL_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_TYP_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_SLOW_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+
+# floorplan, placement and repair
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export HOLD_SLACK_MARGIN ?= 0.2
+export TNS_END_PERCENT ?= 100
