@@ -1,0 +1,162 @@
+// Forward converter assertions
+module sjp_fwdconv_checker #(
+    parameter LANES = 32,
+    parameter CONTEXTS = 16,
+    parameter MAX_BITS = 4096
+) (
+    clk,
+    rst_n,
+    fc_req_valid,
+    fc_req_ready,
+    fc_done,
+    fc_rd_req_valid,
+    fc_rd_req_ready,
+    fc_rd_req_addr,
+    fc_rd_req_words,
+    fc_rd_data_valid,
+    fc_rd_data_ready,
+    fc_rd_data_last,
+    fc_ks_req_valid,
+    fc_ks_req_ready,
+    fc_ks_req_write,
+    fc_ks_req_addr,
+    fc_wr_valid,
+    fc_wr_ready,
+    fc_wr_addr,
+    fc_wr_data,
+    fc_rs_valid,
+    fc_rs_ready,
+    fc_rs_addr,
+    fc_rs_data
+);
+
+  `include "sjp_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [1:0] fc_req_valid;
+  input logic [1:0] fc_req_ready;
+  input logic [1:0] fc_done;
+  input logic fc_rd_req_valid;
+  input logic fc_rd_req_ready;
+  input logic [ADDR_W-1:0] fc_rd_req_addr;
+  input logic [WORDS_W:0] fc_rd_req_words;
+  input logic fc_rd_data_valid;
+  input logic fc_rd_data_ready;
+  input logic fc_rd_data_last;
+  input logic fc_ks_req_valid;
+  input logic fc_ks_req_ready;
+  input logic fc_ks_req_write;
+  input logic [KS_ADDR_W-1:0] fc_ks_req_addr;
+  input logic [LANES-1:0] fc_wr_valid;
+  input logic [LANES-1:0] fc_wr_ready;
+  input logic [LANES*WADDR_W-1:0] fc_wr_addr;
+  input logic [LANES*32-1:0] fc_wr_data;
+  input logic fc_rs_valid;
+  input logic fc_rs_ready;
+  input logic [RS_W-1:0] fc_rs_addr;
+  input logic [31:0] fc_rs_data;
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fc_req_ready))
+  else $error("both request ports granted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fc_done))
+  else $error("both ports done at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_done[0] |=> !fc_done[0])
+  else $error("done longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_done[1] |=> !fc_done[1])
+  else $error("done longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fc_req_valid & fc_req_ready) != 2'b00 |=> fc_req_ready == 2'b00)
+  else $error("second request accepted while busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_rd_req_valid && !fc_rd_req_ready |=>
+      fc_rd_req_valid && $stable(
+      fc_rd_req_addr
+  ) && $stable(
+      fc_rd_req_words
+  ))
+  else $error("read request dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_ks_req_valid && !fc_ks_req_ready |=> fc_ks_req_valid && $stable(
+      fc_ks_req_addr
+  ))
+  else $error("key store request dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !fc_ks_req_write)
+  else $error("forward converter wrote the key store");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_rs_valid && !fc_rs_ready |=> fc_rs_valid && $stable(
+      fc_rs_addr
+  ) && $stable(
+      fc_rs_data
+  ))
+  else $error("redundant write dropped or changed while stalled");
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane++) begin : gen_lane
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fc_wr_valid[lane] && !fc_wr_ready[lane] |=> fc_wr_valid[lane] &&
+          $stable(
+          fc_wr_addr[lane*WADDR_W+:WADDR_W]
+      ) && $stable(
+          fc_wr_data[lane*32+:32]
+      ))
+      else $error("lane write dropped or changed while stalled");
+    end
+  endgenerate
+
+  // last marks the final beat of the read
+  int beats_left;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beats_left <= 0;
+    else if (fc_rd_req_valid && fc_rd_req_ready) beats_left <= int'(fc_rd_req_words);
+    else if (fc_rd_data_valid && fc_rd_data_ready) beats_left <= beats_left - 1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_rd_data_valid && fc_rd_data_ready |-> beats_left > 0 && (fc_rd_data_last == (beats_left == 1)))
+  else $error("read beat outside a request, or last on the wrong beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fc_rd_data_valid |-> fc_rd_data_ready)
+  else $error("read data refused during the fill");
+
+endmodule
+
+bind sjp_fwdconv sjp_fwdconv_checker #(
+    .LANES(LANES),
+    .CONTEXTS(CONTEXTS),
+    .MAX_BITS(MAX_BITS)
+) u_conv_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fc_req_valid(fc_req_valid),
+    .fc_req_ready(fc_req_ready),
+    .fc_done(fc_done),
+    .fc_rd_req_valid(fc_rd_req_valid),
+    .fc_rd_req_ready(fc_rd_req_ready),
+    .fc_rd_req_addr(fc_rd_req_addr),
+    .fc_rd_req_words(fc_rd_req_words),
+    .fc_rd_data_valid(fc_rd_data_valid),
+    .fc_rd_data_ready(fc_rd_data_ready),
+    .fc_rd_data_last(fc_rd_data_last),
+    .fc_ks_req_valid(fc_ks_req_valid),
+    .fc_ks_req_ready(fc_ks_req_ready),
+    .fc_ks_req_write(fc_ks_req_write),
+    .fc_ks_req_addr(fc_ks_req_addr),
+    .fc_wr_valid(fc_wr_valid),
+    .fc_wr_ready(fc_wr_ready),
+    .fc_wr_addr(fc_wr_addr),
+    .fc_wr_data(fc_wr_data),
+    .fc_rs_valid(fc_rs_valid),
+    .fc_rs_ready(fc_rs_ready),
+    .fc_rs_addr(fc_rs_addr),
+    .fc_rs_data(fc_rs_data)
+);

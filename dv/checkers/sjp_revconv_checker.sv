@@ -1,0 +1,176 @@
+// Reverse converter assertions
+module sjp_revconv_checker #(
+    parameter LANES = 32,
+    parameter CONTEXTS = 16,
+    parameter MAX_BITS = 4096
+) (
+    clk,
+    rst_n,
+    rc_req_valid,
+    rc_req_ready,
+    rc_req_words,
+    rc_done,
+    rc_rd_valid,
+    rc_rd_ready,
+    rc_rd_addr,
+    rc_ks_req_valid,
+    rc_ks_req_ready,
+    rc_ks_req_write,
+    rc_ks_req_addr,
+    rc_wr_req_valid,
+    rc_wr_req_ready,
+    rc_wr_req_addr,
+    rc_wr_req_words,
+    rc_wr_data_valid,
+    rc_wr_data_ready,
+    rc_wr_data,
+    rc_wr_data_strobe_off,
+    rc_wr_done,
+    digit_valid,
+    digit_value,
+    digit_c,
+    reduce_valid,
+    reduce_negative
+);
+
+  `include "sjp_params.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic rc_req_valid;
+  input logic rc_req_ready;
+  input logic [WORDS_W-1:0] rc_req_words;
+  input logic rc_done;
+  input logic rc_rd_valid;
+  input logic rc_rd_ready;
+  input logic [WADDR_W-1:0] rc_rd_addr;
+  input logic rc_ks_req_valid;
+  input logic rc_ks_req_ready;
+  input logic rc_ks_req_write;
+  input logic [KS_ADDR_W-1:0] rc_ks_req_addr;
+  input logic rc_wr_req_valid;
+  input logic rc_wr_req_ready;
+  input logic [ADDR_W-1:0] rc_wr_req_addr;
+  input logic [WORDS_W:0] rc_wr_req_words;
+  input logic rc_wr_data_valid;
+  input logic rc_wr_data_ready;
+  input logic [63:0] rc_wr_data;
+  input logic rc_wr_data_strobe_off;
+  input logic rc_wr_done;
+  input logic digit_valid;
+  input logic [31:0] digit_value;
+  input logic [11:0] digit_c;
+  input logic reduce_valid;
+  input logic reduce_negative;
+
+  // request handshakes hold their payload
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_rd_valid && !rc_rd_ready |=> rc_rd_valid && $stable(
+      rc_rd_addr
+  ))
+  else $error("lane read request dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_ks_req_valid && !rc_ks_req_ready |=> rc_ks_req_valid && $stable(
+      rc_ks_req_addr
+  ))
+  else $error("key store request dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !rc_ks_req_write)
+  else $error("reverse converter wrote the key store");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_wr_req_valid && !rc_wr_req_ready |=>
+      rc_wr_req_valid && $stable(
+      rc_wr_req_addr
+  ) && $stable(
+      rc_wr_req_words
+  ))
+  else $error("write request dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_wr_data_valid && !rc_wr_data_ready |=>
+      rc_wr_data_valid && $stable(
+      rc_wr_data
+  ) && $stable(
+      rc_wr_data_strobe_off
+  ))
+  else $error("write beat dropped or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rc_done |=> !rc_done)
+  else $error("done longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rc_req_valid && rc_req_ready |=> !rc_req_ready)
+  else $error("second request accepted while busy");
+
+  // every mixed-radix digit is canonical
+  assert property (@(posedge clk) disable iff (!rst_n)
+      digit_valid |-> ({1'b0, digit_value} < (33'h1_0000_0000 - {21'd0, digit_c})))
+  else $error("mixed-radix digit not below its modulus");
+
+  // the quotient estimate never exceeds floor(X / N)
+  assert property (@(posedge clk) disable iff (!rst_n) reduce_valid |-> !reduce_negative)
+  else $error("quotient estimate too large");
+
+  // exactly the requested beats go out, and the write ends before done
+  int beats_owed;
+  int words_requested;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_owed <= 0;
+      words_requested <= 0;
+    end else begin
+      if (rc_req_valid && rc_req_ready) words_requested <= int'(rc_req_words);
+      beats_owed <= beats_owed + ((rc_wr_req_valid && rc_wr_req_ready) ? int'(rc_wr_req_words) : 0)
+          - ((rc_wr_data_valid && rc_wr_data_ready) ? 1 : 0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_wr_req_valid |-> int'(rc_wr_req_words) == words_requested)
+  else $error("write request length differs from the request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) beats_owed >= 0)
+  else $error("more beats than requested");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rc_done |-> beats_owed == 0)
+  else $error("done with beats outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rc_wr_done |-> beats_owed == 0)
+  else $error("write response before the last beat");
+
+endmodule
+
+bind sjp_revconv sjp_revconv_checker #(
+    .LANES(LANES),
+    .CONTEXTS(CONTEXTS),
+    .MAX_BITS(MAX_BITS)
+) u_conv_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rc_req_valid(rc_req_valid),
+    .rc_req_ready(rc_req_ready),
+    .rc_req_words(rc_req_words),
+    .rc_done(rc_done),
+    .rc_rd_valid(rc_rd_valid),
+    .rc_rd_ready(rc_rd_ready),
+    .rc_rd_addr(rc_rd_addr),
+    .rc_ks_req_valid(rc_ks_req_valid),
+    .rc_ks_req_ready(rc_ks_req_ready),
+    .rc_ks_req_write(rc_ks_req_write),
+    .rc_ks_req_addr(rc_ks_req_addr),
+    .rc_wr_req_valid(rc_wr_req_valid),
+    .rc_wr_req_ready(rc_wr_req_ready),
+    .rc_wr_req_addr(rc_wr_req_addr),
+    .rc_wr_req_words(rc_wr_req_words),
+    .rc_wr_data_valid(rc_wr_data_valid),
+    .rc_wr_data_ready(rc_wr_data_ready),
+    .rc_wr_data(rc_wr_data),
+    .rc_wr_data_strobe_off(rc_wr_data_strobe_off),
+    .rc_wr_done(rc_wr_done),
+    .digit_valid(u_mrc.mrc_valid_s8 && u_mrc.mrc_is_digit_s8),
+    .digit_value(u_mrc.mrc_result_s8),
+    .digit_c(u_mrc.mrc_c_s8),
+    .reduce_valid(u_recon.final_valid_g4 && u_recon.final_tail_g4),
+    .reduce_negative(u_recon.final_low_sum_g4[73])
+);

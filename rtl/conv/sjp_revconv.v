@@ -1,0 +1,303 @@
+// Reverse converter: turns a vector's k left residues into the binary value
+// reduced into [0, N) and writes it through the AXI write client. We read the
+// residues one channel per lane read, while the modulus is scanned from the
+// key store, then run the mixed-radix digits and the reconstruction. An abort
+// before the write request stops every step and waits for the pipelines to
+// drain, and an abort after it sends the remaining beats without strobes.
+module sjp_revconv #(
+    parameter LANES = 32,
+    parameter CONTEXTS = 16,
+    parameter MAX_BITS = 4096
+) (
+    clk,
+    rst_n,
+    rc_req_valid,
+    rc_req_vec,
+    rc_req_class,
+    rc_req_words,
+    rc_req_n_addr,
+    rc_req_dst,
+    rc_req_ready,
+    rc_done,
+    rc_bus_error,
+    rc_abort,
+    rc_rd_valid,
+    rc_rd_addr,
+    rc_rd_ready,
+    rc_rd_data_valid,
+    rc_rd_data,
+    rc_ks_req_valid,
+    rc_ks_req_write,
+    rc_ks_req_addr,
+    rc_ks_req_wdata,
+    rc_ks_req_ready,
+    rc_ks_rsp_valid,
+    rc_ks_rsp_data,
+    rc_wr_req_valid,
+    rc_wr_req_addr,
+    rc_wr_req_words,
+    rc_wr_req_ready,
+    rc_wr_data_valid,
+    rc_wr_data,
+    rc_wr_data_strobe_off,
+    rc_wr_data_ready,
+    rc_wr_done,
+    rc_wr_error
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  // shared constants, most of them belong to other units
+  `include "sjp_params.vh"
+  `include "sjp_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CH_W = 8;
+  localparam CA_W = $clog2(K_MAX);
+  localparam WORD = 32;
+  localparam DWORD = 64;
+  localparam LANE_BITS = $clog2(LANES);
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_LOAD = 3'd1;
+  localparam [2:0] ST_DIGITS = 3'd2;
+  localparam [2:0] ST_BUILD = 3'd3;
+  localparam [2:0] ST_WRITE = 3'd4;
+  localparam [2:0] ST_RESPONSE = 3'd5;
+  localparam [2:0] ST_DRAIN = 3'd6;
+  localparam [2:0] ST_DONE = 3'd7;
+
+  input clk;
+  input rst_n;
+  input rc_req_valid;
+  input [VEC_W-1:0] rc_req_vec;
+  input [CLASS_W-1:0] rc_req_class;
+  input [WORDS_W-1:0] rc_req_words;
+  input [KS_ADDR_W-1:0] rc_req_n_addr;
+  input [ADDR_W-1:0] rc_req_dst;
+  output rc_req_ready;
+  output reg rc_done;
+  output reg rc_bus_error;
+  input rc_abort;
+  output rc_rd_valid;
+  output [WADDR_W-1:0] rc_rd_addr;
+  input rc_rd_ready;
+  input rc_rd_data_valid;
+  input [LANES*WORD-1:0] rc_rd_data;
+  output rc_ks_req_valid;
+  output rc_ks_req_write;
+  output [KS_ADDR_W-1:0] rc_ks_req_addr;
+  output [DWORD-1:0] rc_ks_req_wdata;
+  input rc_ks_req_ready;
+  input rc_ks_rsp_valid;
+  input [DWORD-1:0] rc_ks_rsp_data;
+  output rc_wr_req_valid;
+  output [ADDR_W-1:0] rc_wr_req_addr;
+  output [WORDS_W:0] rc_wr_req_words;
+  input rc_wr_req_ready;
+  output rc_wr_data_valid;
+  output [DWORD-1:0] rc_wr_data;
+  output rc_wr_data_strobe_off;
+  input rc_wr_data_ready;
+  input rc_wr_done;
+  input rc_wr_error;
+
+  reg [2:0] rc_state;
+  reg [WADDR_W-1:0] rc_vec_base;
+  reg [CH_W-1:0] rc_k;
+  reg [WORDS_W-1:0] rc_words;
+  reg [ADDR_W-1:0] rc_dst;
+  reg [CH_W-1:0] rc_read_issued;
+  reg [CH_W-1:0] rc_read_received;
+  reg rc_write_requested;
+  reg [WORDS_W:0] rc_beats;
+  reg rc_strobe_off;
+
+  reg rc_load_valid;
+  reg [CH_W-1:0] rc_load_channel;
+  reg [WORD-1:0] rc_load_data;
+
+  wire rc_mrc_busy;
+  wire rc_mrc_done;
+  wire rc_digit_rd_en;
+  wire [CA_W-1:0] rc_digit_rd_addr;
+  wire [WORD-1:0] rc_digit_rd_data;
+  wire rc_rec_busy;
+  wire rc_rec_result_ready;
+  wire rc_rec_out_valid;
+  wire [DWORD-1:0] rc_rec_out_data;
+
+  wire rc_accept = rc_req_valid && rc_req_ready;
+  wire rc_stopping = rc_abort && ((rc_state == ST_LOAD) || (rc_state == ST_DIGITS) ||
+      (rc_state == ST_BUILD));
+  wire rc_write_phase = (rc_state == ST_WRITE);
+
+  // channel count of the class
+  wire [CH_W-1:0] rc_req_channels = ({{(CH_W - CLASS_W) {1'b0}}, rc_req_class} << LANE_BITS) + 1'b1;
+  wire [WADDR_W-1:0] rc_req_vec_base = {{(WADDR_W - VEC_W) {1'b0}}, rc_req_vec} *
+      VEC_WORDS[WADDR_W-1:0];
+
+  assign rc_req_ready = (rc_state == ST_IDLE);
+
+  // lane reads, one channel each
+  // A read already offered stays offered through an abort until it is taken.
+  reg rc_read_held;
+  assign rc_rd_valid = ((rc_state == ST_LOAD) && !rc_abort && (rc_read_issued < rc_k)) ||
+      rc_read_held;
+  assign rc_rd_addr = rc_vec_base + {{(WADDR_W - CH_W + LANE_BITS) {1'b0}},
+                                     rc_read_issued[CH_W-1:LANE_BITS]};
+  wire rc_read_accept = rc_rd_valid && rc_rd_ready;
+  wire [LANE_BITS-1:0] rc_read_lane = rc_read_received[LANE_BITS-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_load_valid <= 1'b0;
+      rc_load_channel <= {CH_W{1'b0}};
+      rc_read_held <= 1'b0;
+    end else begin
+      rc_read_held <= rc_rd_valid && !rc_rd_ready;
+      rc_load_valid <= rc_rd_data_valid && (rc_state == ST_LOAD) && !rc_abort;
+      rc_load_channel <= rc_read_received;
+    end
+  end
+
+  always @(posedge clk) rc_load_data <= rc_rd_data[rc_read_lane*WORD+:WORD];
+
+  // control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_state <= ST_IDLE;
+      rc_vec_base <= {WADDR_W{1'b0}};
+      rc_k <= {CH_W{1'b0}};
+      rc_words <= {WORDS_W{1'b0}};
+      rc_dst <= {ADDR_W{1'b0}};
+      rc_read_issued <= {CH_W{1'b0}};
+      rc_read_received <= {CH_W{1'b0}};
+      rc_write_requested <= 1'b0;
+      rc_beats <= {(WORDS_W + 1) {1'b0}};
+      rc_done <= 1'b0;
+      rc_bus_error <= 1'b0;
+    end else begin
+      rc_done <= 1'b0;
+      if (rc_read_accept) rc_read_issued <= rc_read_issued + 1'b1;
+      if (rc_rd_data_valid) rc_read_received <= rc_read_received + 1'b1;
+
+      case (rc_state)
+        ST_IDLE: begin
+          rc_bus_error <= 1'b0;
+          if (rc_accept) begin
+            rc_state <= ST_LOAD;
+            rc_vec_base <= rc_req_vec_base;
+            rc_k <= rc_req_channels;
+            rc_words <= rc_req_words;
+            rc_dst <= rc_req_dst;
+            rc_read_issued <= {CH_W{1'b0}};
+            rc_read_received <= {CH_W{1'b0}};
+            rc_write_requested <= 1'b0;
+            rc_beats <= {(WORDS_W + 1) {1'b0}};
+          end
+        end
+        ST_LOAD: begin
+          if (rc_stopping) rc_state <= ST_DRAIN;
+          else if (rc_load_valid && (rc_load_channel == rc_k - 1'b1)) rc_state <= ST_DIGITS;
+        end
+        ST_DIGITS: begin
+          if (rc_stopping) rc_state <= ST_DRAIN;
+          else if (rc_mrc_done) rc_state <= ST_BUILD;
+        end
+        ST_BUILD: begin
+          if (rc_stopping) rc_state <= ST_DRAIN;
+          else if (rc_rec_result_ready) rc_state <= ST_WRITE;
+        end
+        ST_WRITE: begin
+          if (rc_wr_req_valid && rc_wr_req_ready) rc_write_requested <= 1'b1;
+          if (rc_wr_data_valid && rc_wr_data_ready) rc_beats <= rc_beats + 1'b1;
+          if (rc_write_requested && (rc_beats == {1'b0, rc_words})) rc_state <= ST_RESPONSE;
+        end
+        ST_RESPONSE: begin
+          if (rc_wr_done) begin
+            rc_bus_error <= rc_wr_error;
+            rc_state <= ST_DONE;
+          end
+        end
+        ST_DRAIN: begin
+          if (!rc_mrc_busy && !rc_rec_busy && !rc_rd_valid && (rc_read_issued == rc_read_received))
+            rc_state <= ST_DONE;
+        end
+        default: begin
+          rc_done  <= 1'b1;
+          rc_state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // write client
+  assign rc_wr_req_valid = rc_write_phase && !rc_write_requested;
+  assign rc_wr_req_addr = rc_dst;
+  assign rc_wr_req_words = {1'b0, rc_words};
+  assign rc_wr_data_valid = rc_write_phase && rc_write_requested && rc_rec_out_valid;
+  assign rc_wr_data = rc_strobe_off ? {DWORD{1'b0}} : rc_rec_out_data;
+  assign rc_wr_data_strobe_off = rc_strobe_off;
+
+  // A beat already offered keeps its strobes, so the abort takes effect from
+  // the next beat on and the payload stays stable while it waits.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rc_strobe_off <= 1'b0;
+    else if (rc_state == ST_IDLE) rc_strobe_off <= 1'b0;
+    else if (rc_abort && (!rc_wr_data_valid || rc_wr_data_ready)) rc_strobe_off <= 1'b1;
+  end
+
+  // key store is read only
+  assign rc_ks_req_write = 1'b0;
+  assign rc_ks_req_wdata = {DWORD{1'b0}};
+
+  sjp_revconv_mrc #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) u_mrc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mrc_load_valid(rc_load_valid),
+      .mrc_load_channel(rc_load_channel),
+      .mrc_load_data(rc_load_data),
+      .mrc_start((rc_state == ST_LOAD) && !rc_stopping && rc_load_valid &&
+                 (rc_load_channel == rc_k - 1'b1)),
+      .mrc_channels(rc_k),
+      .mrc_abort(rc_stopping || (rc_state == ST_DRAIN)),
+      .mrc_busy(rc_mrc_busy),
+      .mrc_done(rc_mrc_done),
+      .mrc_digit_rd_en(rc_digit_rd_en),
+      .mrc_digit_rd_addr(rc_digit_rd_addr),
+      .mrc_digit_rd_data(rc_digit_rd_data)
+  );
+
+  sjp_revconv_recon #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) u_recon (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rec_scan_start(rc_accept),
+      .rec_n_addr(rc_req_n_addr),
+      .rec_words(rc_req_words),
+      .rec_build_start((rc_state == ST_DIGITS) && !rc_stopping && rc_mrc_done),
+      .rec_channels(rc_k),
+      .rec_abort(rc_stopping || (rc_state == ST_DRAIN)),
+      .rec_busy(rc_rec_busy),
+      .rec_result_ready(rc_rec_result_ready),
+      .rec_digit_rd_en(rc_digit_rd_en),
+      .rec_digit_rd_addr(rc_digit_rd_addr),
+      .rec_digit_rd_data(rc_digit_rd_data),
+      .rec_ks_req_valid(rc_ks_req_valid),
+      .rec_ks_req_addr(rc_ks_req_addr),
+      .rec_ks_req_ready(rc_ks_req_ready),
+      .rec_ks_rsp_valid(rc_ks_rsp_valid),
+      .rec_ks_rsp_data(rc_ks_rsp_data),
+      .rec_out_valid(rc_rec_out_valid),
+      .rec_out_data(rc_rec_out_data),
+      .rec_out_ready(rc_write_phase && rc_write_requested && rc_wr_data_ready)
+  );
+
+endmodule
