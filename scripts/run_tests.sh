@@ -1,16 +1,13 @@
 #!/bin/bash
-# Build and run every test of dv/tests.list. A failing test named in
-# dv/known_failures.list is reported as known and does not fail the run.
+# Build and run every test of dv/tests.list, or those whose name matches $2.
+# A failing test named in dv/known_failures.list is reported as known and
+# does not fail the run.
 set -uo pipefail
 build=${1:-build}
 filter=${2:-.}
 jobs=$(nproc)
 mkdir -p "$build/tests" "$build/obj"
-passed=0
-failed=0
-known_count=0
-# object folders are keyed by the sources' contents as well as the command
-tree_key=$(cat rtl/include/* rtl/*/*.v dv/checkers/*.sv dv/unit/*/*.sv dv/tb/*.sv dv/tb/*/* 2> /dev/null | md5sum | cut -c1-8)
+
 declare -A known
 while IFS='|' read -r name reason; do
   name=$(echo "$name" | xargs)
@@ -18,17 +15,13 @@ while IFS='|' read -r name reason; do
   known[$name]=$(echo "$reason" | xargs)
 done < dv/known_failures.list
 
-record_failure() {
-  if [[ -n "${known[$1]:-}" ]]; then
-    echo "KNOWN $1: ${known[$1]}"
-    known_count=$((known_count + 1))
-  else
-    echo "FAIL $1 ($2)"
-    failed=$((failed + 1))
-  fi
-}
+# object folders are keyed by the sources' contents as well as the command
+tree_key=$(cat rtl/include/* rtl/*/*.v dv/checkers/*.sv dv/unit/*/*.sv dv/tb/*.sv dv/tb/*/* \
+  2> /dev/null | md5sum | cut -c1-8)
 
 # fields: name | top module | parameters | sources | run arguments | extra Verilator flags
+names=()
+declare -A binary runargs_of build_failed
 while IFS='|' read -r name top params sources runargs vflags; do
   name=$(echo "$name" | xargs)
   [[ -z "$name" || "$name" == \#* ]] && continue
@@ -36,28 +29,57 @@ while IFS='|' read -r name top params sources runargs vflags; do
   top=$(echo "$top" | xargs)
   key=$(echo "$tree_key $top $params $sources $vflags" | md5sum | cut -c1-12)
   objdir="$build/obj/$top-$key"
-  log="$build/tests/$name.log"
-  if [[ ! -x "$objdir/V$top" ]]; then
+  names+=("$name")
+  binary[$name]="$objdir/V$top"
+  runargs_of[$name]="$runargs"
+  if [[ ! -x "$objdir/V$top" && ! -e "$objdir.failed" ]]; then
+    echo "building $top ($params)"
     # shellcheck disable=SC2086
     if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-assign unique --x-initial unique -j "$jobs" \
         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
         -F rtl/sjp.f $vflags $params $sources dv/checkers/*.sv \
         --top-module "$top" -Mdir "$objdir" > "$objdir.build.log" 2>&1; then
-      record_failure "$name" "build, see $objdir.build.log"
-      continue
+      touch "$objdir.failed"
     fi
   fi
-  # shellcheck disable=SC2086
-  if timeout 900 "$objdir/V$top" +verilator+rand+reset+2 $runargs > "$log" 2>&1 \
+  [[ -e "$objdir.failed" ]] && build_failed[$name]="$objdir.build.log"
+done < dv/tests.list
+
+# runs in parallel, one process per test
+commands="$build/tests/commands"
+: > "$commands"
+for name in "${names[@]}"; do
+  [[ -n "${build_failed[$name]:-}" ]] && continue
+  echo "timeout 1200 ${binary[$name]} +verilator+rand+reset+2 ${runargs_of[$name]}" \
+    "> $build/tests/$name.log 2>&1; echo \$? > $build/tests/$name.rc" >> "$commands"
+done
+xargs -P "$jobs" -d '\n' -I{} bash -c {} < "$commands"
+
+passed=0
+failed=0
+known_count=0
+for name in "${names[@]}"; do
+  log="$build/tests/$name.log"
+  if [[ -n "${build_failed[$name]:-}" ]]; then
+    result="build failed, see ${build_failed[$name]}"
+  elif [[ "$(cat "$build/tests/$name.rc" 2> /dev/null)" == 0 ]] \
       && grep -Eq "^[0-9]+ passed, 0 failed" "$log"; then
     echo "PASS $name $(grep -h '^MEASURE' "$log" | tr '\n' ' ')"
     passed=$((passed + 1))
+    continue
   else
-    tail -3 "$log"
-    record_failure "$name" "see $log"
+    result="see $log"
   fi
-done < dv/tests.list
+  if [[ -n "${known[$name]:-}" ]]; then
+    echo "KNOWN $name: ${known[$name]}"
+    known_count=$((known_count + 1))
+  else
+    echo "FAIL $name ($result)"
+    tail -3 "$log" 2> /dev/null
+    failed=$((failed + 1))
+  fi
+done
 
 echo "known failures: $known_count"
 echo "$passed passed, $failed failed"

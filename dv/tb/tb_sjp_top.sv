@@ -1,0 +1,250 @@
+// Top-level testbench of sjp_top
+`timescale 1ns / 1ps
+
+module tb_sjp_top;
+  import sjp_tb_pkg::*;
+
+  parameter int LANES = 32;
+  parameter int CONTEXTS = 16;
+  parameter int MAX_BITS = 4096;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  longint unsigned cycle = 0;
+  longint unsigned cycle_limit = 20_000_000;
+  int reset_cycles = 0;
+  logic reset_window;
+  logic sampled_high_once;
+  logic sampled_high_twice;
+  logic sampled_high_thrice;
+
+  always #5 clk = ~clk;
+
+  sjp_axil_if host_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sjp_axi_if mem_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sjp_top #(
+      .LANES   (LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .irq           (host_if.irq),
+      .s_axil_awaddr (host_if.awaddr),
+      .s_axil_awprot (host_if.awprot),
+      .s_axil_awvalid(host_if.awvalid),
+      .s_axil_awready(host_if.awready),
+      .s_axil_wdata  (host_if.wdata),
+      .s_axil_wstrb  (host_if.wstrb),
+      .s_axil_wvalid (host_if.wvalid),
+      .s_axil_wready (host_if.wready),
+      .s_axil_bresp  (host_if.bresp),
+      .s_axil_bvalid (host_if.bvalid),
+      .s_axil_bready (host_if.bready),
+      .s_axil_araddr (host_if.araddr),
+      .s_axil_arprot (host_if.arprot),
+      .s_axil_arvalid(host_if.arvalid),
+      .s_axil_arready(host_if.arready),
+      .s_axil_rdata  (host_if.rdata),
+      .s_axil_rresp  (host_if.rresp),
+      .s_axil_rvalid (host_if.rvalid),
+      .s_axil_rready (host_if.rready),
+      .m_axi_awaddr  (mem_if.awaddr),
+      .m_axi_awlen   (mem_if.awlen),
+      .m_axi_awsize  (mem_if.awsize),
+      .m_axi_awburst (mem_if.awburst),
+      .m_axi_awcache (mem_if.awcache),
+      .m_axi_awprot  (mem_if.awprot),
+      .m_axi_awvalid (mem_if.awvalid),
+      .m_axi_awready (mem_if.awready),
+      .m_axi_wdata   (mem_if.wdata),
+      .m_axi_wstrb   (mem_if.wstrb),
+      .m_axi_wlast   (mem_if.wlast),
+      .m_axi_wvalid  (mem_if.wvalid),
+      .m_axi_wready  (mem_if.wready),
+      .m_axi_bresp   (mem_if.bresp),
+      .m_axi_bvalid  (mem_if.bvalid),
+      .m_axi_bready  (mem_if.bready),
+      .m_axi_araddr  (mem_if.araddr),
+      .m_axi_arlen   (mem_if.arlen),
+      .m_axi_arsize  (mem_if.arsize),
+      .m_axi_arburst (mem_if.arburst),
+      .m_axi_arcache (mem_if.arcache),
+      .m_axi_arprot  (mem_if.arprot),
+      .m_axi_arvalid (mem_if.arvalid),
+      .m_axi_arready (mem_if.arready),
+      .m_axi_rdata   (mem_if.rdata),
+      .m_axi_rresp   (mem_if.rresp),
+      .m_axi_rlast   (mem_if.rlast),
+      .m_axi_rvalid  (mem_if.rvalid),
+      .m_axi_rready  (mem_if.rready)
+  );
+
+  sjp_env env;
+  int passed = 0;
+  int failed = 0;
+  string current_test = "";
+  longint unsigned test_start = 0;
+
+  // Watchdog on each test
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - test_start > cycle_limit) begin
+      $display("FAIL %s (watchdog: no end after %0d cycles, %0d errors)", current_test,
+               cycle_limit, error_count);
+      $display("memory: %0d read and %0d write bursts, %0d and %0d beats, %0d reads open",
+               env.mem.bursts_read, env.mem.bursts_written, env.mem.beats_read,
+               env.mem.beats_written, env.mem.read_queue.size());
+      env.sb.report_left();
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  // Reset window: rst_n low, then edges 1 and 2 at which it is sampled high
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sampled_high_once   <= 1'b0;
+      sampled_high_twice  <= 1'b0;
+      sampled_high_thrice <= 1'b0;
+    end else begin
+      sampled_high_once   <= 1'b1;
+      sampled_high_twice  <= sampled_high_once;
+      sampled_high_thrice <= sampled_high_twice;
+    end
+  end
+
+  assign reset_window = !rst_n || !sampled_high_thrice;
+
+  always @(negedge clk) begin
+    #2;
+    if (reset_window && reset_cycles > 0) begin
+      if (host_if.awready || host_if.wready || host_if.bvalid || host_if.arready ||
+          host_if.rvalid || host_if.irq)
+        tb_error("register port not idle in the reset window");
+      if (mem_if.awvalid || mem_if.wvalid || mem_if.bready || mem_if.arvalid || mem_if.rready)
+        tb_error("memory port not idle in the reset window");
+    end
+  end
+
+  task automatic apply_reset(int cycles = 8);
+    @(posedge clk);
+    #3;
+    rst_n = 0;
+    reset_cycles++;
+    env.host.drive_idle();
+    env.reset_model();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  `include "tests/sjp_tests.svh"
+
+  task automatic run_test(string name);
+    int errors_before = error_count;
+    current_test = name;
+    test_start   = cycle;
+    $display("[%0t] ---- %s", $time, name);
+    env.mem.clear_errors();
+    if (debug) $display("[%0t] reset", $time);
+    apply_reset();
+    if (debug) $display("[%0t] reset done", $time);
+    case (name)
+      "registers": test_registers();
+      "reset_and_ready": test_reset_and_ready();
+      "key_load_commit_1024": test_key_load_commit_1024();
+      "rsa_public_1024": test_rsa_public_1024();
+      "rsa_public_sizes": test_rsa_public_sizes();
+      "exponents": test_exponents();
+      "no_key": test_no_key();
+      "bad_command": test_bad_command();
+      "queue_full": test_queue_full();
+      "cpl_queue_full": test_cpl_queue_full();
+      "key_invalid": test_key_invalid();
+      "input_range": test_input_range();
+      "bus_error": test_bus_error();
+      "abort_waiting": test_abort_waiting();
+      "abort_running": test_abort_running();
+      "abort_load": test_abort_load();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "random": test_random();
+      default: tb_error($sformatf("unknown test %s", name));
+    endcase
+    env.sb.report_left();
+    $display("%s: %0d completions checked, %0d results compared", name, env.sb.checked,
+             env.sb.compared);
+    env.sb.checked  = 0;
+    env.sb.compared = 0;
+    if (error_count == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, error_count - errors_before);
+    end
+  endtask
+
+  initial begin
+    string test_list = "all";
+    string names[$];
+    string all_tests[$] = '{
+        "registers",
+        "reset_and_ready",
+        "key_load_commit_1024",
+        "rsa_public_1024",
+        "rsa_public_sizes",
+        "exponents",
+        "no_key",
+        "bad_command",
+        "queue_full",
+        "cpl_queue_full",
+        "key_invalid",
+        "input_range",
+        "bus_error",
+        "abort_waiting",
+        "abort_running",
+        "abort_load",
+        "reset_mid_traffic",
+        "random"
+    };
+    int seed = 1;
+    longint unsigned limit;
+
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    else void'($urandom(seed));
+    if ($value$plusargs("MAX_CYCLES=%d", limit)) cycle_limit = limit;
+    void'($value$plusargs("TEST=%s", test_list));
+    debug = $test$plusargs("DEBUG");
+
+    env   = new(host_if, mem_if, LANES, CONTEXTS, MAX_BITS);
+    env.host.drive_idle();
+    fork
+      env.mem.run();
+    join_none
+
+    if (test_list == "all") names = all_tests;
+    else begin
+      string item = "";
+      foreach (test_list[i]) begin
+        if (test_list[i] == ",") begin
+          names.push_back(item);
+          item = "";
+        end else item = {item, string'(test_list[i])};
+      end
+      if (item != "") names.push_back(item);
+    end
+
+    $display("build LANES=%0d CONTEXTS=%0d MAX_BITS=%0d seed %0d", LANES, CONTEXTS, MAX_BITS, seed);
+    foreach (names[i]) run_test(names[i]);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
