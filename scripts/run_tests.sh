@@ -21,7 +21,9 @@ tree_key=$(cat rtl/include/* rtl/*/*.v dv/checkers/*.sv dv/unit/*/*.sv dv/tb/*.s
 
 # fields: name | top module | parameters | sources | run arguments | extra Verilator flags
 names=()
-declare -A binary runargs_of build_failed
+declare -A binary runargs_of objdir_of
+builds="$build/tests/builds"
+: > "$builds"
 while IFS='|' read -r name top params sources runargs vflags; do
   name=$(echo "$name" | xargs)
   [[ -z "$name" || "$name" == \#* ]] && continue
@@ -31,20 +33,24 @@ while IFS='|' read -r name top params sources runargs vflags; do
   objdir="$build/obj/$top-$key"
   names+=("$name")
   binary[$name]="$objdir/V$top"
+  objdir_of[$name]=$objdir
   runargs_of[$name]="$runargs"
-  if [[ ! -x "$objdir/V$top" && ! -e "$objdir.failed" ]]; then
-    echo "building $top ($params)"
-    # shellcheck disable=SC2086
-    if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-        --x-assign unique --x-initial unique -j "$jobs" \
-        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-        -F rtl/sjp.f $vflags $params $sources dv/checkers/*.sv \
-        --top-module "$top" -Mdir "$objdir" > "$objdir.build.log" 2>&1; then
-      touch "$objdir.failed"
-    fi
+  if [[ ! -x "$objdir/V$top" ]] && ! grep -q "$objdir" "$builds"; then
+    echo "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style" \
+      "--x-assign unique --x-initial unique -j 2" \
+      "-MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'" \
+      "-F rtl/sjp.f $vflags $params $sources dv/checkers/*.sv" \
+      "--top-module $top -Mdir $objdir > $objdir.build.log 2>&1" >> "$builds"
   fi
-  [[ -e "$objdir.failed" ]] && build_failed[$name]="$objdir.build.log"
 done < dv/tests.list
+
+# builds in parallel, two compiler jobs each
+echo "building $(wc -l < "$builds") models"
+xargs -P "$(( (jobs + 1) / 2 ))" -d '\n' -I{} bash -c {} < "$builds"
+declare -A build_failed
+for name in "${names[@]}"; do
+  [[ -x "${binary[$name]}" ]] || build_failed[$name]="${objdir_of[$name]}.build.log"
+done
 
 # runs in parallel, one process per test
 commands="$build/tests/commands"

@@ -4,29 +4,39 @@
 // and a lone context can fill both slots. The slot then offers the product to
 // the sequencer and stays with its context until the product is done, and the
 // done pulse goes back to that context.
-module sjp_ctx_lane_arb #(
-    parameter LANES = 32,
-    parameter CONTEXTS = 16,
-    parameter MAX_BITS = 4096
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // products of the contexts
-    input  wire [      CONTEXTS-1:0] prod_valid,
-    input  wire [CONTEXTS*PRG_W-1:0] prod_desc,
-    output reg  [      CONTEXTS-1:0] prod_ready,
-    output reg  [      CONTEXTS-1:0] prod_done,
-
-    // sequencer job slots
-    output wire [        1:0] job_prg_valid,
-    output wire [2*PRG_W-1:0] job_prg_desc,
-    input  wire [        1:0] job_prg_ready,
-    input  wire [        1:0] job_prg_done
+module sjp_ctx_lane_arb (
+    clk,
+    rst_n,
+    prod_valid,
+    prod_desc,
+    prod_ready,
+    prod_done,
+    job_prg_valid,
+    job_prg_desc,
+    job_prg_ready,
+    job_prg_done
 );
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
 
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+
+  input clk;
+  input rst_n;
+
+  // products of the contexts
+  input [CONTEXTS-1:0] prod_valid;
+  input [CONTEXTS*PRG_W-1:0] prod_desc;
+  output reg [CONTEXTS-1:0] prod_ready;
+  output reg [CONTEXTS-1:0] prod_done;
+
+  // sequencer job slots
+  output [1:0] job_prg_valid;
+  output [2*PRG_W-1:0] job_prg_desc;
+  input [1:0] job_prg_ready;
+  input [1:0] job_prg_done;
 
   localparam JOB_SLOTS = 2;
   localparam [1:0] SLOT_IDLE = 2'd0;

@@ -4,46 +4,66 @@
 // entries was pushed first, and from it we derive for every entry the set of
 // older entries of the same context, which the context manager uses for all
 // of its ordering rules.
-module sjp_ctx_queue #(
-    parameter LANES = 32,
-    parameter CONTEXTS = 16,
-    parameter MAX_BITS = 4096,
-    parameter DEPTH = 16,
-    parameter INDEX_W = 4
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // push
-    input  wire               push_valid,
-    output wire               push_ready,
-    output wire [INDEX_W-1:0] push_index,
-    input  wire [  CTX_W-1:0] push_ctx,
-    input  wire [        3:0] push_op,
-    input  wire [  TAG_W-1:0] push_tag,
-    input  wire [ ADDR_W-1:0] push_src,
-    input  wire [ ADDR_W-1:0] push_dst,
-
-    // free
-    input wire               pop_valid,
-    input wire [INDEX_W-1:0] pop_index,
-
-    // entry contents
-    output wire [       DEPTH-1:0] entry_valid,
-    output wire [ DEPTH*CTX_W-1:0] entry_ctx,
-    output wire [     DEPTH*4-1:0] entry_op,
-    output wire [ DEPTH*TAG_W-1:0] entry_tag,
-    output wire [DEPTH*ADDR_W-1:0] entry_src,
-    output wire [DEPTH*ADDR_W-1:0] entry_dst,
-
-    // [i*DEPTH + j]: entry j is valid and was pushed before entry i
-    output wire [DEPTH*DEPTH-1:0] older_any,
-    // the same, restricted to entries of entry i's context
-    output wire [DEPTH*DEPTH-1:0] older_same
+module sjp_ctx_queue (
+    clk,
+    rst_n,
+    push_valid,
+    push_ready,
+    push_index,
+    push_ctx,
+    push_op,
+    push_tag,
+    push_src,
+    push_dst,
+    pop_valid,
+    pop_index,
+    entry_valid,
+    entry_ctx,
+    entry_op,
+    entry_tag,
+    entry_src,
+    entry_dst,
+    older_any,
+    older_same
 );
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
+  parameter DEPTH = 16;
+  parameter INDEX_W = 4;
 
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+
+  input clk;
+  input rst_n;
+
+  // push
+  input push_valid;
+  output push_ready;
+  output [INDEX_W-1:0] push_index;
+  input [CTX_W-1:0] push_ctx;
+  input [3:0] push_op;
+  input [TAG_W-1:0] push_tag;
+  input [ADDR_W-1:0] push_src;
+  input [ADDR_W-1:0] push_dst;
+
+  // free
+  input pop_valid;
+  input [INDEX_W-1:0] pop_index;
+
+  // entry contents
+  output [DEPTH-1:0] entry_valid;
+  output [DEPTH*CTX_W-1:0] entry_ctx;
+  output [DEPTH*4-1:0] entry_op;
+  output [DEPTH*TAG_W-1:0] entry_tag;
+  output [DEPTH*ADDR_W-1:0] entry_src;
+  output [DEPTH*ADDR_W-1:0] entry_dst;
+
+  // [i*DEPTH + j]: entry j is valid and was pushed before entry i
+  output [DEPTH*DEPTH-1:0] older_any;
+  // the same, restricted to entries of entry i's context
+  output [DEPTH*DEPTH-1:0] older_same;
 
   reg     [       DEPTH-1:0] queue_valid;
   reg     [ DEPTH*CTX_W-1:0] queue_ctx;

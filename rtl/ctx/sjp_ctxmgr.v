@@ -6,92 +6,148 @@
 // different contexts. Finished heads of context order post their completions
 // in the order in which they became ready to post. The lane arbiter below
 // hands the sequencer's two job slots round-robin to the contexts' products.
-module sjp_ctxmgr #(
-    parameter LANES = 32,
-    parameter CONTEXTS = 16,
-    parameter MAX_BITS = 4096
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // key setup finished its table build
-    input wire ready,
-
-    // commands from the host
-    input  wire              cmd_valid,
-    output wire              cmd_ready,
-    input  wire [ TAG_W-1:0] cmd_tag,
-    input  wire [ CTX_W-1:0] cmd_ctx,
-    input  wire [       3:0] cmd_op,
-    input  wire [ADDR_W-1:0] cmd_src,
-    input  wire [ADDR_W-1:0] cmd_dst,
-
-    // completions to the host
-    output reg              cpl_valid,
-    input  wire             cpl_ready,
-    output reg  [TAG_W-1:0] cpl_tag,
-    output reg  [CTX_W-1:0] cpl_ctx,
-    output reg  [      3:0] cpl_op,
-    output reg  [      2:0] cpl_status,
-
-    // abort of one context (pulse)
-    input wire             abort_valid,
-    input wire [CTX_W-1:0] abort_ctx,
-
-    // per context c, bits [c*8 +: 8]: [2:0] slot 0 state, [6:4] slot 1 state,
-    // [7] shadow pointer, [3] zero
-    output wire [8*CONTEXTS-1:0] bank_state,
-
-    // key loads
-    output reg                load_valid,
-    input  wire               load_ready,
-    output reg  [  CTX_W-1:0] load_ctx,
-    output reg  [ BANK_W-1:0] load_bank,
-    output reg  [ ADDR_W-1:0] load_addr,
-    input  wire               load_done,
-    input  wire [        2:0] load_status,
-    input  wire [WORDS_W-1:0] load_words,
-    input  wire [CLASS_W-1:0] load_class,
-    input  wire [        6:0] load_ebits,
-    input  wire [       63:0] load_e,
-    output reg                load_abort,
-
-    // zeroization of retired banks
-    output reg               zero_valid,
-    input  wire              zero_ready,
-    output reg  [BANK_W-1:0] zero_bank,
-    input  wire              zero_done,
-
-    // jobs, per context c at [c*W +: W]
-    output reg  [        CONTEXTS-1:0] job_valid,
-    output reg  [      4*CONTEXTS-1:0] job_op,
-    output reg  [ BANK_W*CONTEXTS-1:0] job_bank,
-    output reg  [ ADDR_W*CONTEXTS-1:0] job_src,
-    output reg  [ ADDR_W*CONTEXTS-1:0] job_dst,
-    output wire [WORDS_W*CONTEXTS-1:0] job_words,
-    output wire [CLASS_W*CONTEXTS-1:0] job_class,
-    output wire [      7*CONTEXTS-1:0] job_ebits,
-    output wire [     64*CONTEXTS-1:0] job_e,
-    input  wire [        CONTEXTS-1:0] job_ready,
-    input  wire [        CONTEXTS-1:0] job_done,
-    input  wire [      3*CONTEXTS-1:0] job_status,
-    output reg  [        CONTEXTS-1:0] job_abort,
-
-    // products of the contexts
-    input  wire [      CONTEXTS-1:0] prod_valid,
-    input  wire [CONTEXTS*PRG_W-1:0] prod_desc,
-    output wire [      CONTEXTS-1:0] prod_ready,
-    output wire [      CONTEXTS-1:0] prod_done,
-
-    // sequencer job slots
-    output wire [        1:0] job_prg_valid,
-    output wire [2*PRG_W-1:0] job_prg_desc,
-    input  wire [        1:0] job_prg_ready,
-    input  wire [        1:0] job_prg_done
+module sjp_ctxmgr (
+    clk,
+    rst_n,
+    ready,
+    cmd_valid,
+    cmd_ready,
+    cmd_tag,
+    cmd_ctx,
+    cmd_op,
+    cmd_src,
+    cmd_dst,
+    cpl_valid,
+    cpl_ready,
+    cpl_tag,
+    cpl_ctx,
+    cpl_op,
+    cpl_status,
+    abort_valid,
+    abort_ctx,
+    bank_state,
+    load_valid,
+    load_ready,
+    load_ctx,
+    load_bank,
+    load_addr,
+    load_done,
+    load_status,
+    load_words,
+    load_class,
+    load_ebits,
+    load_e,
+    load_abort,
+    zero_valid,
+    zero_ready,
+    zero_bank,
+    zero_done,
+    job_valid,
+    job_op,
+    job_bank,
+    job_src,
+    job_dst,
+    job_words,
+    job_class,
+    job_ebits,
+    job_e,
+    job_ready,
+    job_done,
+    job_status,
+    job_abort,
+    prod_valid,
+    prod_desc,
+    prod_ready,
+    prod_done,
+    job_prg_valid,
+    job_prg_desc,
+    job_prg_ready,
+    job_prg_done
 );
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
 
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+
+  input clk;
+  input rst_n;
+
+  // key setup finished its table build
+  input ready;
+
+  // commands from the host
+  input cmd_valid;
+  output cmd_ready;
+  input [TAG_W-1:0] cmd_tag;
+  input [CTX_W-1:0] cmd_ctx;
+  input [3:0] cmd_op;
+  input [ADDR_W-1:0] cmd_src;
+  input [ADDR_W-1:0] cmd_dst;
+
+  // completions to the host
+  output reg cpl_valid;
+  input cpl_ready;
+  output reg [TAG_W-1:0] cpl_tag;
+  output reg [CTX_W-1:0] cpl_ctx;
+  output reg [3:0] cpl_op;
+  output reg [2:0] cpl_status;
+
+  // abort of one context (pulse)
+  input abort_valid;
+  input [CTX_W-1:0] abort_ctx;
+
+  // per context c, bits [c*8 +: 8]: [2:0] slot 0 state, [6:4] slot 1 state,
+  // [7] shadow pointer, [3] zero
+  output [8*CONTEXTS-1:0] bank_state;
+
+  // key loads
+  output reg load_valid;
+  input load_ready;
+  output reg [CTX_W-1:0] load_ctx;
+  output reg [BANK_W-1:0] load_bank;
+  output reg [ADDR_W-1:0] load_addr;
+  input load_done;
+  input [2:0] load_status;
+  input [WORDS_W-1:0] load_words;
+  input [CLASS_W-1:0] load_class;
+  input [6:0] load_ebits;
+  input [63:0] load_e;
+  output reg load_abort;
+
+  // zeroization of retired banks
+  output reg zero_valid;
+  input zero_ready;
+  output reg [BANK_W-1:0] zero_bank;
+  input zero_done;
+
+  // jobs, per context c at [c*W +: W]
+  output reg [CONTEXTS-1:0] job_valid;
+  output reg [4*CONTEXTS-1:0] job_op;
+  output reg [BANK_W*CONTEXTS-1:0] job_bank;
+  output reg [ADDR_W*CONTEXTS-1:0] job_src;
+  output reg [ADDR_W*CONTEXTS-1:0] job_dst;
+  output [WORDS_W*CONTEXTS-1:0] job_words;
+  output [CLASS_W*CONTEXTS-1:0] job_class;
+  output [7*CONTEXTS-1:0] job_ebits;
+  output [64*CONTEXTS-1:0] job_e;
+  input [CONTEXTS-1:0] job_ready;
+  input [CONTEXTS-1:0] job_done;
+  input [3*CONTEXTS-1:0] job_status;
+  output reg [CONTEXTS-1:0] job_abort;
+
+  // products of the contexts
+  input [CONTEXTS-1:0] prod_valid;
+  input [CONTEXTS*PRG_W-1:0] prod_desc;
+  output [CONTEXTS-1:0] prod_ready;
+  output [CONTEXTS-1:0] prod_done;
+
+  // sequencer job slots
+  output [1:0] job_prg_valid;
+  output [2*PRG_W-1:0] job_prg_desc;
+  input [1:0] job_prg_ready;
+  input [1:0] job_prg_done;
 
   localparam DEPTH = 16;
   localparam INDEX_W = 4;

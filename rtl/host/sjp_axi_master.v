@@ -4,74 +4,125 @@
 // with a single ID, so responses return in order, and small FIFOs remember
 // which client and which request each outstanding burst belongs to. At most
 // four read bursts and four write bursts are outstanding.
-module sjp_axi_master #(
-    parameter LANES = 32,
-    parameter CONTEXTS = 16,
-    parameter MAX_BITS = 4096
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // read clients: 0 forward converter, 1 key setup
-    input  wire [         1:0] rd_req_valid,
-    output reg  [         1:0] rd_req_ready,
-    input  wire [2*ADDR_W-1:0] rd_req_addr,
-    input  wire [ 2*REQ_W-1:0] rd_req_words,
-    // read data is shared, and rd_data_valid names the client it belongs to
-    output wire [         1:0] rd_data_valid,
-    input  wire [         1:0] rd_data_ready,
-    output wire [        63:0] rd_data,
-    output wire                rd_data_last,
-    output wire                rd_data_error,
-
-    // write client: reverse converter
-    input  wire              wr_req_valid,
-    output wire              wr_req_ready,
-    input  wire [ADDR_W-1:0] wr_req_addr,
-    input  wire [ REQ_W-1:0] wr_req_words,
-    input  wire              wr_data_valid,
-    output wire              wr_data_ready,
-    input  wire [      63:0] wr_data,
-    input  wire              wr_data_strobe_off,
-    output reg               wr_done,
-    output reg               wr_error,
-
-    // AXI4 master
-    output reg  [31:0] m_axi_awaddr,
-    output reg  [ 7:0] m_axi_awlen,
-    output wire [ 2:0] m_axi_awsize,
-    output wire [ 1:0] m_axi_awburst,
-    output wire [ 3:0] m_axi_awcache,
-    output wire [ 2:0] m_axi_awprot,
-    output reg         m_axi_awvalid,
-    input  wire        m_axi_awready,
-    output wire [63:0] m_axi_wdata,
-    output wire [ 7:0] m_axi_wstrb,
-    output wire        m_axi_wlast,
-    output wire        m_axi_wvalid,
-    input  wire        m_axi_wready,
-    input  wire [ 1:0] m_axi_bresp,
-    input  wire        m_axi_bvalid,
-    output wire        m_axi_bready,
-    output reg  [31:0] m_axi_araddr,
-    output reg  [ 7:0] m_axi_arlen,
-    output wire [ 2:0] m_axi_arsize,
-    output wire [ 1:0] m_axi_arburst,
-    output wire [ 3:0] m_axi_arcache,
-    output wire [ 2:0] m_axi_arprot,
-    output reg         m_axi_arvalid,
-    input  wire        m_axi_arready,
-    input  wire [63:0] m_axi_rdata,
-    input  wire [ 1:0] m_axi_rresp,
-    input  wire        m_axi_rlast,
-    input  wire        m_axi_rvalid,
-    output wire        m_axi_rready
+module sjp_axi_master (
+    clk,
+    rst_n,
+    rd_req_valid,
+    rd_req_ready,
+    rd_req_addr,
+    rd_req_words,
+    rd_data_valid,
+    rd_data_ready,
+    rd_data,
+    rd_data_last,
+    rd_data_error,
+    wr_req_valid,
+    wr_req_ready,
+    wr_req_addr,
+    wr_req_words,
+    wr_data_valid,
+    wr_data_ready,
+    wr_data,
+    wr_data_strobe_off,
+    wr_done,
+    wr_error,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready
 );
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
 
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
 
   localparam REQ_W = WORDS_W + 1;
+
+  input clk;
+  input rst_n;
+
+  // read clients: 0 forward converter, 1 key setup
+  input [1:0] rd_req_valid;
+  output reg [1:0] rd_req_ready;
+  input [2*ADDR_W-1:0] rd_req_addr;
+  input [2*REQ_W-1:0] rd_req_words;
+  // read data is shared, and rd_data_valid names the client it belongs to
+  output [1:0] rd_data_valid;
+  input [1:0] rd_data_ready;
+  output [63:0] rd_data;
+  output rd_data_last;
+  output rd_data_error;
+
+  // write client: reverse converter
+  input wr_req_valid;
+  output wr_req_ready;
+  input [ADDR_W-1:0] wr_req_addr;
+  input [REQ_W-1:0] wr_req_words;
+  input wr_data_valid;
+  output wr_data_ready;
+  input [63:0] wr_data;
+  input wr_data_strobe_off;
+  output reg wr_done;
+  output reg wr_error;
+
+  // AXI4 master
+  output reg [31:0] m_axi_awaddr;
+  output reg [7:0] m_axi_awlen;
+  output [2:0] m_axi_awsize;
+  output [1:0] m_axi_awburst;
+  output [3:0] m_axi_awcache;
+  output [2:0] m_axi_awprot;
+  output reg m_axi_awvalid;
+  input m_axi_awready;
+  output [63:0] m_axi_wdata;
+  output [7:0] m_axi_wstrb;
+  output m_axi_wlast;
+  output m_axi_wvalid;
+  input m_axi_wready;
+  input [1:0] m_axi_bresp;
+  input m_axi_bvalid;
+  output m_axi_bready;
+  output reg [31:0] m_axi_araddr;
+  output reg [7:0] m_axi_arlen;
+  output [2:0] m_axi_arsize;
+  output [1:0] m_axi_arburst;
+  output [3:0] m_axi_arcache;
+  output [2:0] m_axi_arprot;
+  output reg m_axi_arvalid;
+  input m_axi_arready;
+  input [63:0] m_axi_rdata;
+  input [1:0] m_axi_rresp;
+  input m_axi_rlast;
+  input m_axi_rvalid;
+  output m_axi_rready;
+
   localparam BURST_MAX = 16;
   localparam LEN_W = 5;
   localparam PAGE_BEATS = 512;

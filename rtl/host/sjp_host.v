@@ -4,67 +4,106 @@
 // pushes and aborts reach the context manager in register write order. A push
 // is refused with SLVERR while 16 commands are outstanding, counted from the
 // push until the completion enters the completion FIFO.
-module sjp_host #(
-    parameter LANES = 32,
-    parameter CONTEXTS = 16,
-    parameter MAX_BITS = 4096
-) (
-    input wire clk,
-    input wire rst_n,
-
-    output reg irq,
-
-    // register window
-    input  wire [11:0] s_axil_awaddr,
-    input  wire [ 2:0] s_axil_awprot,
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    output reg  [ 1:0] s_axil_bresp,
-    output reg         s_axil_bvalid,
-    input  wire        s_axil_bready,
-    input  wire [11:0] s_axil_araddr,
-    input  wire [ 2:0] s_axil_arprot,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    output reg  [31:0] s_axil_rdata,
-    output wire [ 1:0] s_axil_rresp,
-    output reg         s_axil_rvalid,
-    input  wire        s_axil_rready,
-
-    // commands to the context manager
-    output reg               cmd_valid,
-    input  wire              cmd_ready,
-    output wire [ TAG_W-1:0] cmd_tag,
-    output wire [ CTX_W-1:0] cmd_ctx,
-    output wire [       3:0] cmd_op,
-    output wire [ADDR_W-1:0] cmd_src,
-    output wire [ADDR_W-1:0] cmd_dst,
-
-    // completions from the context manager
-    input  wire             cpl_valid,
-    output wire             cpl_ready,
-    input  wire [TAG_W-1:0] cpl_tag,
-    input  wire [CTX_W-1:0] cpl_ctx,
-    input  wire [      3:0] cpl_op,
-    input  wire [      2:0] cpl_status,
-
-    // abort of one context (pulse)
-    output reg             abort_valid,
-    output reg [CTX_W-1:0] abort_ctx,
-
-    // per context c at [c*8 +: 8]: [2:0] slot 0, [6:4] slot 1, [7] shadow pointer
-    input wire [8*CONTEXTS-1:0] bank_state,
-
-    // initialization finished
-    input wire ready
+module sjp_host (
+    clk,
+    rst_n,
+    irq,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_bresp,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_rdata,
+    s_axil_rresp,
+    s_axil_rvalid,
+    s_axil_rready,
+    cmd_valid,
+    cmd_ready,
+    cmd_tag,
+    cmd_ctx,
+    cmd_op,
+    cmd_src,
+    cmd_dst,
+    cpl_valid,
+    cpl_ready,
+    cpl_tag,
+    cpl_ctx,
+    cpl_op,
+    cpl_status,
+    abort_valid,
+    abort_ctx,
+    bank_state,
+    ready
 );
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
 
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+
+  input clk;
+  input rst_n;
+
+  output reg irq;
+
+  // register window
+  input [11:0] s_axil_awaddr;
+  input [2:0] s_axil_awprot;
+  input s_axil_awvalid;
+  output s_axil_awready;
+  input [31:0] s_axil_wdata;
+  input [3:0] s_axil_wstrb;
+  input s_axil_wvalid;
+  output s_axil_wready;
+  output reg [1:0] s_axil_bresp;
+  output reg s_axil_bvalid;
+  input s_axil_bready;
+  input [11:0] s_axil_araddr;
+  input [2:0] s_axil_arprot;
+  input s_axil_arvalid;
+  output s_axil_arready;
+  output reg [31:0] s_axil_rdata;
+  output [1:0] s_axil_rresp;
+  output reg s_axil_rvalid;
+  input s_axil_rready;
+
+  // commands to the context manager
+  output reg cmd_valid;
+  input cmd_ready;
+  output [TAG_W-1:0] cmd_tag;
+  output [CTX_W-1:0] cmd_ctx;
+  output [3:0] cmd_op;
+  output [ADDR_W-1:0] cmd_src;
+  output [ADDR_W-1:0] cmd_dst;
+
+  // completions from the context manager
+  input cpl_valid;
+  output cpl_ready;
+  input [TAG_W-1:0] cpl_tag;
+  input [CTX_W-1:0] cpl_ctx;
+  input [3:0] cpl_op;
+  input [2:0] cpl_status;
+
+  // abort of one context (pulse)
+  output reg abort_valid;
+  output reg [CTX_W-1:0] abort_ctx;
+
+  // per context c at [c*8 +: 8]: [2:0] slot 0, [6:4] slot 1, [7] shadow pointer
+  input [8*CONTEXTS-1:0] bank_state;
+
+  // initialization finished
+  input ready;
 
   localparam QUEUE_DEPTH = 16;
   localparam COUNT_W = 5;
