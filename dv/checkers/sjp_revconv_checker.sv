@@ -168,9 +168,9 @@ bind sjp_revconv sjp_revconv_checker #(
     .rc_wr_data(rc_wr_data),
     .rc_wr_data_strobe_off(rc_wr_data_strobe_off),
     .rc_wr_done(rc_wr_done),
-    .digit_valid(u_mrc.mrc_valid_s8 && u_mrc.mrc_is_digit_s8),
-    .digit_value(u_mrc.mrc_result_s8),
-    .digit_c(u_mrc.mrc_c_s8),
-    .reduce_valid(u_recon.final_valid_g4 && u_recon.final_tail_g4),
-    .reduce_negative(u_recon.final_low_sum_g4[73])
+    .digit_valid(u_mrc.mrc_valid_s15 && u_mrc.mrc_is_digit_s15),
+    .digit_value(u_mrc.mrc_result_s15),
+    .digit_c(u_mrc.mrc_c_s15),
+    .reduce_valid(u_recon.final_valid_g6 && u_recon.final_tail_g6),
+    .reduce_negative(u_recon.final_low_sum_g6[73])
 );

@@ -146,7 +146,18 @@ module sjp_revconv #(
   assign rc_rd_addr = rc_vec_base + {{(WADDR_W - CH_W + LANE_BITS) {1'b0}},
                                      rc_read_issued[CH_W-1:LANE_BITS]};
   wire rc_read_accept = rc_rd_valid && rc_rd_ready;
-  wire [LANE_BITS-1:0] rc_read_lane = rc_read_received[LANE_BITS-1:0];
+
+  // The lane of the next response is kept one-hot, so each select bit steers
+  // one word of the read data instead of fanning out to the whole mux.
+  reg [LANES-1:0] rc_read_lane;
+  reg [WORD-1:0] rc_lane_word;
+  integer lane;
+  always @(*) begin
+    rc_lane_word = {WORD{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      rc_lane_word = rc_lane_word | (rc_rd_data[lane*WORD+:WORD] & {WORD{rc_read_lane[lane]}});
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,7 +171,7 @@ module sjp_revconv #(
     end
   end
 
-  always @(posedge clk) rc_load_data <= rc_rd_data[rc_read_lane*WORD+:WORD];
+  always @(posedge clk) rc_load_data <= rc_lane_word;
 
   // control
   always @(posedge clk or negedge rst_n) begin
@@ -172,6 +183,7 @@ module sjp_revconv #(
       rc_dst <= {ADDR_W{1'b0}};
       rc_read_issued <= {CH_W{1'b0}};
       rc_read_received <= {CH_W{1'b0}};
+      rc_read_lane <= {{(LANES - 1) {1'b0}}, 1'b1};
       rc_write_requested <= 1'b0;
       rc_beats <= {(WORDS_W + 1) {1'b0}};
       rc_done <= 1'b0;
@@ -179,7 +191,10 @@ module sjp_revconv #(
     end else begin
       rc_done <= 1'b0;
       if (rc_read_accept) rc_read_issued <= rc_read_issued + 1'b1;
-      if (rc_rd_data_valid) rc_read_received <= rc_read_received + 1'b1;
+      if (rc_rd_data_valid) begin
+        rc_read_received <= rc_read_received + 1'b1;
+        rc_read_lane <= {rc_read_lane[LANES-2:0], rc_read_lane[LANES-1]};
+      end
 
       case (rc_state)
         ST_IDLE: begin
@@ -192,6 +207,7 @@ module sjp_revconv #(
             rc_dst <= rc_req_dst;
             rc_read_issued <= {CH_W{1'b0}};
             rc_read_received <= {CH_W{1'b0}};
+            rc_read_lane <= {{(LANES - 1) {1'b0}}, 1'b1};
             rc_write_requested <= 1'b0;
             rc_beats <= {(WORDS_W + 1) {1'b0}};
           end

@@ -35,6 +35,7 @@ module sjp_revconv_mrc #(
   localparam CA_W = $clog2(K_MAX);
   localparam C_W = 12;
   localparam WORD = 32;
+  localparam HALF = 1 << (CA_W - 1);
 
   input clk;
   input rst_n;
@@ -70,6 +71,39 @@ module sjp_revconv_mrc #(
   wire mrc_round_end = mrc_active && !mrc_abort && mrc_v_valid && (mrc_next_j == mrc_k);
   wire mrc_last_digit = (mrc_digit_channel == mrc_k - 1'b1);
 
+  // left channel tables
+  // The generated functions decode every index of both bases. We pack only the
+  // left channels into constants, which keeps the ROMs built from them small.
+  function [K_MAX*C_W-1:0] left_c_table;
+    input integer count;
+    integer channel;
+    begin
+      left_c_table = {(K_MAX * C_W) {1'b0}};
+      for (channel = 0; channel < count; channel = channel + 1) begin
+        left_c_table[channel*C_W+:C_W] = sjp_modulus_c({channel[CH_W-1:0], 1'b0});
+      end
+    end
+  endfunction
+
+  // The Garner table is split at the top channel bit, so each half stays
+  // within the flow's limit when synthesis turns it into a ROM.
+  function [HALF*WORD-1:0] garner_half;
+    input integer first;
+    integer offset;
+    integer channel;
+    begin
+      garner_half = {(HALF * WORD) {1'b0}};
+      for (offset = 0; offset < HALF; offset = offset + 1) begin
+        channel = first + offset;
+        if (channel < K_MAX) garner_half[offset*WORD+:WORD] = sjp_garner_word(channel[CH_W-1:0]);
+      end
+    end
+  endfunction
+
+  localparam [K_MAX*C_W-1:0] LEFT_C = left_c_table(K_MAX);
+  localparam [HALF*WORD-1:0] GARNER_LOW = garner_half(0);
+  localparam [HALF*WORD-1:0] GARNER_HIGH = garner_half(HALF);
+
   // pipeline registers
   reg mrc_valid_s1;
   reg mrc_is_digit_s1;
@@ -93,52 +127,122 @@ module sjp_revconv_mrc #(
   reg mrc_is_digit_s3;
   reg [CH_W-1:0] mrc_j_s3;
   reg [C_W-1:0] mrc_c_s3;
-  reg [47:0] mrc_low_product_s3;
-  reg [47:0] mrc_high_product_s3;
+  reg [C_W-1:0] mrc_c_round_s3;
+  reg [WORD-1:0] mrc_a_s3;
+  reg [WORD-1:0] mrc_b_s3;
   reg [WORD-1:0] mrc_addend_s3;
-  reg [45:0] mrc_q_product_s3;
+  reg [WORD-1:0] mrc_state_q_s3;
 
   reg mrc_valid_s4;
   reg mrc_is_digit_s4;
   reg [CH_W-1:0] mrc_j_s4;
   reg [C_W-1:0] mrc_c_s4;
-  reg [63:0] mrc_sum_s4;
-  reg [34:0] mrc_q_fold_s4;
+  reg [39:0] mrc_product0_s4;
+  reg [39:0] mrc_product1_s4;
+  reg [39:0] mrc_product2_s4;
+  reg [39:0] mrc_product3_s4;
+  reg [WORD-1:0] mrc_addend_s4;
+  reg [37:0] mrc_q_own_low_s4;
+  reg [37:0] mrc_q_own_high_s4;
+  reg [37:0] mrc_q_round_low_s4;
+  reg [37:0] mrc_q_round_high_s4;
 
   reg mrc_valid_s5;
   reg mrc_is_digit_s5;
   reg [CH_W-1:0] mrc_j_s5;
   reg [C_W-1:0] mrc_c_s5;
-  reg [44:0] mrc_fold_s5;
-  reg [WORD-1:0] mrc_q_s5;
+  reg [47:0] mrc_low_half_s5;
+  reg [47:0] mrc_high_half_s5;
+  reg [WORD-1:0] mrc_addend_s5;
+  reg [43:0] mrc_q_own_s5;
+  reg [43:0] mrc_q_round_s5;
 
   reg mrc_valid_s6;
   reg mrc_is_digit_s6;
   reg [CH_W-1:0] mrc_j_s6;
   reg [C_W-1:0] mrc_c_s6;
-  reg [32:0] mrc_fold_s6;
-  reg [WORD-1:0] mrc_q_s6;
+  reg [48:0] mrc_partial_s6;
+  reg [47:0] mrc_high_half_s6;
+  reg [45:0] mrc_q_product_s6;
 
   reg mrc_valid_s7;
   reg mrc_is_digit_s7;
   reg [CH_W-1:0] mrc_j_s7;
   reg [C_W-1:0] mrc_c_s7;
-  reg [WORD-1:0] mrc_fold_s7;
-  reg [WORD-1:0] mrc_q_s7;
+  reg [63:0] mrc_sum_s7;
+  reg [20:0] mrc_q_high_low_s7;
+  reg [20:0] mrc_q_high_high_s7;
+  reg [WORD-1:0] mrc_q_low_s7;
 
   reg mrc_valid_s8;
   reg mrc_is_digit_s8;
   reg [CH_W-1:0] mrc_j_s8;
   reg [C_W-1:0] mrc_c_s8;
-  reg [WORD-1:0] mrc_result_s8;
-  reg [WORD-1:0] mrc_q_s8;
+  reg [37:0] mrc_fold_low_product_s8;
+  reg [37:0] mrc_fold_high_product_s8;
+  reg [WORD-1:0] mrc_fold_low_s8;
+  reg [26:0] mrc_q_high_product_s8;
+  reg [WORD-1:0] mrc_q_low_s8;
+
+  reg mrc_valid_s9;
+  reg mrc_is_digit_s9;
+  reg [CH_W-1:0] mrc_j_s9;
+  reg [C_W-1:0] mrc_c_s9;
+  reg [43:0] mrc_fold_product_s9;
+  reg [WORD-1:0] mrc_fold_low_s9;
+  reg [34:0] mrc_q_fold_s9;
+
+  reg mrc_valid_s10;
+  reg mrc_is_digit_s10;
+  reg [CH_W-1:0] mrc_j_s10;
+  reg [C_W-1:0] mrc_c_s10;
+  reg [44:0] mrc_fold_s10;
+  reg [WORD-1:0] mrc_q_s10;
+
+  reg mrc_valid_s11;
+  reg mrc_is_digit_s11;
+  reg [CH_W-1:0] mrc_j_s11;
+  reg [C_W-1:0] mrc_c_s11;
+  reg [18:0] mrc_fold2_low_product_s11;
+  reg [18:0] mrc_fold2_high_product_s11;
+  reg [WORD-1:0] mrc_fold2_low_s11;
+  reg [WORD-1:0] mrc_q_s11;
+
+  reg mrc_valid_s12;
+  reg mrc_is_digit_s12;
+  reg [CH_W-1:0] mrc_j_s12;
+  reg [C_W-1:0] mrc_c_s12;
+  reg [24:0] mrc_fold2_product_s12;
+  reg [WORD-1:0] mrc_fold2_low_s12;
+  reg [WORD-1:0] mrc_q_s12;
+
+  reg mrc_valid_s13;
+  reg mrc_is_digit_s13;
+  reg [CH_W-1:0] mrc_j_s13;
+  reg [C_W-1:0] mrc_c_s13;
+  reg [32:0] mrc_fold_s13;
+  reg [WORD-1:0] mrc_q_s13;
+
+  reg mrc_valid_s14;
+  reg mrc_is_digit_s14;
+  reg [CH_W-1:0] mrc_j_s14;
+  reg [C_W-1:0] mrc_c_s14;
+  reg [WORD-1:0] mrc_fold_s14;
+  reg [WORD-1:0] mrc_q_s14;
+
+  reg mrc_valid_s15;
+  reg mrc_is_digit_s15;
+  reg [CH_W-1:0] mrc_j_s15;
+  reg [C_W-1:0] mrc_c_s15;
+  reg [WORD-1:0] mrc_result_s15;
+  reg [WORD-1:0] mrc_q_s15;
 
   // state RAM: {y_j, Q_j} per channel
   wire [2*WORD-1:0] mrc_state_rd_data;
-  wire mrc_state_wr_en = mrc_load_valid || (mrc_valid_s8 && !mrc_is_digit_s8);
-  wire [CA_W-1:0] mrc_state_wr_addr = mrc_load_valid ? mrc_load_channel[CA_W-1:0] : mrc_j_s8[CA_W-1:0];
+  wire mrc_state_wr_en = mrc_load_valid || (mrc_valid_s15 && !mrc_is_digit_s15);
+  wire [CA_W-1:0] mrc_state_wr_addr = mrc_load_valid ? mrc_load_channel[CA_W-1:0] : mrc_j_s15[CA_W-1:0];
   wire [2*WORD-1:0] mrc_state_wr_data = mrc_load_valid ? {mrc_load_data, {WORD{1'b0}}} :
-      {mrc_result_s8, mrc_q_s8};
+      {mrc_result_s15, mrc_q_s15};
 
   sjp_ram_1r1w #(
       .LANES(LANES),
@@ -167,9 +271,9 @@ module sjp_revconv_mrc #(
       .ADDRESS_BITS(CA_W)
   ) u_digit_ram (
       .clk(clk),
-      .wr_en(mrc_valid_s8 && mrc_is_digit_s8),
-      .wr_addr(mrc_j_s8[CA_W-1:0]),
-      .wr_data(mrc_result_s8),
+      .wr_en(mrc_valid_s15 && mrc_is_digit_s15),
+      .wr_addr(mrc_j_s15[CA_W-1:0]),
+      .wr_data(mrc_result_s15),
       .rd_en(mrc_digit_rd_en),
       .rd_addr(mrc_digit_rd_addr),
       .rd_data(mrc_digit_rd_data)
@@ -212,13 +316,13 @@ module sjp_revconv_mrc #(
         if (mrc_issue_update) mrc_next_j <= mrc_next_j + 1'b1;
 
         // first result of a round is the next digit's y
-        if (mrc_valid_s8 && !mrc_is_digit_s8 && (mrc_j_s8 == mrc_digit_channel)) begin
-          mrc_y <= mrc_result_s8;
+        if (mrc_valid_s15 && !mrc_is_digit_s15 && (mrc_j_s15 == mrc_digit_channel)) begin
+          mrc_y <= mrc_result_s15;
           mrc_y_valid <= 1'b1;
         end
-        if (mrc_valid_s8 && mrc_is_digit_s8) begin
-          mrc_v_next  <= mrc_result_s8;
-          mrc_c_next  <= mrc_c_s8;
+        if (mrc_valid_s15 && mrc_is_digit_s15) begin
+          mrc_v_next  <= mrc_result_s15;
+          mrc_c_next  <= mrc_c_s15;
           mrc_v_valid <= 1'b1;
         end
 
@@ -245,55 +349,73 @@ module sjp_revconv_mrc #(
   // pipeline valid flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mrc_valid_s1 <= 1'b0;
-      mrc_valid_s2 <= 1'b0;
-      mrc_valid_s3 <= 1'b0;
-      mrc_valid_s4 <= 1'b0;
-      mrc_valid_s5 <= 1'b0;
-      mrc_valid_s6 <= 1'b0;
-      mrc_valid_s7 <= 1'b0;
-      mrc_valid_s8 <= 1'b0;
+      mrc_valid_s1  <= 1'b0;
+      mrc_valid_s2  <= 1'b0;
+      mrc_valid_s3  <= 1'b0;
+      mrc_valid_s4  <= 1'b0;
+      mrc_valid_s5  <= 1'b0;
+      mrc_valid_s6  <= 1'b0;
+      mrc_valid_s7  <= 1'b0;
+      mrc_valid_s8  <= 1'b0;
+      mrc_valid_s9  <= 1'b0;
+      mrc_valid_s10 <= 1'b0;
+      mrc_valid_s11 <= 1'b0;
+      mrc_valid_s12 <= 1'b0;
+      mrc_valid_s13 <= 1'b0;
+      mrc_valid_s14 <= 1'b0;
+      mrc_valid_s15 <= 1'b0;
     end else begin
-      mrc_valid_s1 <= mrc_issue_digit || mrc_issue_update;
-      mrc_valid_s2 <= mrc_valid_s1;
-      mrc_valid_s3 <= mrc_valid_s2;
-      mrc_valid_s4 <= mrc_valid_s3;
-      mrc_valid_s5 <= mrc_valid_s4;
-      mrc_valid_s6 <= mrc_valid_s5;
-      mrc_valid_s7 <= mrc_valid_s6;
-      mrc_valid_s8 <= mrc_valid_s7;
+      mrc_valid_s1  <= mrc_issue_digit || mrc_issue_update;
+      mrc_valid_s2  <= mrc_valid_s1;
+      mrc_valid_s3  <= mrc_valid_s2;
+      mrc_valid_s4  <= mrc_valid_s3;
+      mrc_valid_s5  <= mrc_valid_s4;
+      mrc_valid_s6  <= mrc_valid_s5;
+      mrc_valid_s7  <= mrc_valid_s6;
+      mrc_valid_s8  <= mrc_valid_s7;
+      mrc_valid_s9  <= mrc_valid_s8;
+      mrc_valid_s10 <= mrc_valid_s9;
+      mrc_valid_s11 <= mrc_valid_s10;
+      mrc_valid_s12 <= mrc_valid_s11;
+      mrc_valid_s13 <= mrc_valid_s12;
+      mrc_valid_s14 <= mrc_valid_s13;
+      mrc_valid_s15 <= mrc_valid_s14;
     end
   end
 
-  assign mrc_busy = mrc_active || mrc_valid_s1 || mrc_valid_s2 || mrc_valid_s3 ||
-      mrc_valid_s4 || mrc_valid_s5 || mrc_valid_s6 || mrc_valid_s7 || mrc_valid_s8;
+  assign mrc_busy = mrc_active || mrc_valid_s1 || mrc_valid_s2 || mrc_valid_s3 || mrc_valid_s4 || mrc_valid_s5 || mrc_valid_s6 || mrc_valid_s7 || mrc_valid_s8 || mrc_valid_s9 || mrc_valid_s10 || mrc_valid_s11 || mrc_valid_s12 || mrc_valid_s13 || mrc_valid_s14 || mrc_valid_s15;
 
   // operand selection at the RAM output
   wire [WORD-1:0] mrc_state_y_s2 = mrc_state_rd_data[2*WORD-1:WORD];
   wire [WORD-1:0] mrc_state_q_s2 = mrc_first_round_s2 ? ~{{(WORD - C_W) {1'b0}}, mrc_c_s2} :
       mrc_state_rd_data[WORD-1:0];
-  wire [WORD-1:0] mrc_a_mux_s2 = mrc_is_digit_s2 ? mrc_garner_s2 : mrc_a_s2;
-  wire [WORD-1:0] mrc_b_mux_s2 = mrc_is_digit_s2 ? mrc_y_s2 : mrc_state_q_s2;
-  wire [WORD-1:0] mrc_addend_s2 = mrc_is_digit_s2 ? {WORD{1'b0}} : mrc_state_y_s2;
-  wire [C_W:0] mrc_delta_s2 = {1'b0, mrc_c_s2} - {1'b0, mrc_c_round_s2};
 
-  // M_i mod M_j is c_j - c_i, a signed 13-bit factor
-  wire [45:0] mrc_q_product_s2 = $signed(
-      {{14{1'b0}}, mrc_state_q_s2}
+  // Multiplies are split into partial products of at most 32x8 bits and sums
+  // into two-input adds, to keep every stage short at the slow corner.
+
+  // M_i mod M_j is c_j - c_i, so Q*(c_j - c_i) is formed as two products
+  wire signed [20:0] mrc_q_high_low_s6 = $signed(
+      mrc_q_product_s6[45:32]
   ) * $signed(
-      {{33{mrc_delta_s2[C_W]}}, mrc_delta_s2}
+      {1'b0, mrc_c_s6[5:0]}
   );
+  wire signed [20:0] mrc_q_high_high_s6 = $signed(
+      mrc_q_product_s6[45:32]
+  ) * $signed(
+      {1'b0, mrc_c_s6[11:6]}
+  );
+  wire [26:0] mrc_q_high_product_s7 = {{6{mrc_q_high_low_s7[20]}}, mrc_q_high_low_s7} +
+      {mrc_q_high_high_s7, 6'd0};
 
-  // fold steps
-  wire [13:0] mrc_q_high_s3 = mrc_q_product_s3[45:32];
-  wire [34:0] mrc_q_fold_s3 = {3'b000, mrc_q_product_s3[31:0]} +
-      ({{21{mrc_q_high_s3[13]}}, mrc_q_high_s3} * {{23{1'b0}}, mrc_c_s3});
+  // fold steps, 2^32 is c mod m
+  wire [34:0] mrc_q_fold_s8 = {3'b000, mrc_q_low_s8} +
+      {{8{mrc_q_high_product_s8[26]}}, mrc_q_high_product_s8};
   // add or subtract m = 2^32 - c, which is -c in the low word
-  wire [WORD-1:0] mrc_c_word_s4 = {{(WORD - C_W) {1'b0}}, mrc_c_s4};
-  wire [WORD-1:0] mrc_q_fixed_s4 = mrc_q_fold_s4[34] ? mrc_q_fold_s4[WORD-1:0] - mrc_c_word_s4 :
-      (mrc_q_fold_s4[33:32] != 2'b00) ? mrc_q_fold_s4[WORD-1:0] + mrc_c_word_s4 :
-      mrc_q_fold_s4[WORD-1:0];
-  wire [32:0] mrc_canon_s7 = {1'b0, mrc_fold_s7} + {{(WORD - C_W + 1) {1'b0}}, mrc_c_s7};
+  wire [WORD-1:0] mrc_c_word_s9 = {{(WORD - C_W) {1'b0}}, mrc_c_s9};
+  wire [WORD-1:0] mrc_q_fixed_s9 = mrc_q_fold_s9[34] ? mrc_q_fold_s9[WORD-1:0] - mrc_c_word_s9 :
+      (mrc_q_fold_s9[33:32] != 2'b00) ? mrc_q_fold_s9[WORD-1:0] + mrc_c_word_s9 :
+      mrc_q_fold_s9[WORD-1:0];
+  wire [32:0] mrc_canon_s14 = {1'b0, mrc_fold_s14} + {{(WORD - C_W + 1) {1'b0}}, mrc_c_s14};
 
   always @(posedge clk) begin
     // s1: issue
@@ -311,54 +433,124 @@ module sjp_revconv_mrc #(
     mrc_y_s2 <= mrc_y_s1;
     mrc_c_round_s2 <= mrc_c_round_s1;
     mrc_first_round_s2 <= mrc_first_round_s1;
-    mrc_c_s2 <= sjp_modulus_c({mrc_j_s1, 1'b0});
-    mrc_garner_s2 <= sjp_garner_word(mrc_j_s1);
+    mrc_c_s2 <= LEFT_C[mrc_j_s1[CA_W-1:0]*C_W+:C_W];
+    mrc_garner_s2 <= mrc_j_s1[CA_W-1] ? GARNER_HIGH[mrc_j_s1[CA_W-2:0]*WORD+:WORD] :
+        GARNER_LOW[mrc_j_s1[CA_W-2:0]*WORD+:WORD];
 
-    // s3: partial products
+    // s3: multiplier operands
     mrc_is_digit_s3 <= mrc_is_digit_s2;
     mrc_j_s3 <= mrc_j_s2;
     mrc_c_s3 <= mrc_c_s2;
-    mrc_low_product_s3 <= {16'd0, mrc_a_mux_s2} * {32'd0, mrc_b_mux_s2[15:0]};
-    mrc_high_product_s3 <= {16'd0, mrc_a_mux_s2} * {32'd0, mrc_b_mux_s2[31:16]};
-    mrc_addend_s3 <= mrc_addend_s2;
-    mrc_q_product_s3 <= mrc_q_product_s2;
+    mrc_c_round_s3 <= mrc_c_round_s2;
+    mrc_a_s3 <= mrc_is_digit_s2 ? mrc_garner_s2 : mrc_a_s2;
+    mrc_b_s3 <= mrc_is_digit_s2 ? mrc_y_s2 : mrc_state_q_s2;
+    mrc_addend_s3 <= mrc_is_digit_s2 ? {WORD{1'b0}} : mrc_state_y_s2;
+    mrc_state_q_s3 <= mrc_state_q_s2;
 
-    // s4: product sum, first fold of Q
+    // s4: partial products
     mrc_is_digit_s4 <= mrc_is_digit_s3;
     mrc_j_s4 <= mrc_j_s3;
     mrc_c_s4 <= mrc_c_s3;
-    mrc_sum_s4 <= {16'd0, mrc_low_product_s3} + {mrc_high_product_s3, 16'd0} +
-        {32'd0, mrc_addend_s3};
-    mrc_q_fold_s4 <= mrc_q_fold_s3;
+    mrc_product0_s4 <= {8'd0, mrc_a_s3} * {32'd0, mrc_b_s3[7:0]};
+    mrc_product1_s4 <= {8'd0, mrc_a_s3} * {32'd0, mrc_b_s3[15:8]};
+    mrc_product2_s4 <= {8'd0, mrc_a_s3} * {32'd0, mrc_b_s3[23:16]};
+    mrc_product3_s4 <= {8'd0, mrc_a_s3} * {32'd0, mrc_b_s3[31:24]};
+    mrc_addend_s4 <= mrc_addend_s3;
+    mrc_q_own_low_s4 <= {6'd0, mrc_state_q_s3} * {32'd0, mrc_c_s3[5:0]};
+    mrc_q_own_high_s4 <= {6'd0, mrc_state_q_s3} * {32'd0, mrc_c_s3[11:6]};
+    mrc_q_round_low_s4 <= {6'd0, mrc_state_q_s3} * {32'd0, mrc_c_round_s3[5:0]};
+    mrc_q_round_high_s4 <= {6'd0, mrc_state_q_s3} * {32'd0, mrc_c_round_s3[11:6]};
 
-    // s5: first fold
+    // s5: half products
     mrc_is_digit_s5 <= mrc_is_digit_s4;
     mrc_j_s5 <= mrc_j_s4;
     mrc_c_s5 <= mrc_c_s4;
-    mrc_fold_s5 <= ({13'd0, mrc_sum_s4[63:32]} * {33'd0, mrc_c_s4}) + {13'd0, mrc_sum_s4[31:0]};
-    mrc_q_s5 <= mrc_q_fixed_s4;
+    mrc_low_half_s5 <= {8'd0, mrc_product0_s4} + {mrc_product1_s4, 8'd0};
+    mrc_high_half_s5 <= {8'd0, mrc_product2_s4} + {mrc_product3_s4, 8'd0};
+    mrc_addend_s5 <= mrc_addend_s4;
+    mrc_q_own_s5 <= {6'd0, mrc_q_own_low_s4} + {mrc_q_own_high_s4, 6'd0};
+    mrc_q_round_s5 <= {6'd0, mrc_q_round_low_s4} + {mrc_q_round_high_s4, 6'd0};
 
-    // s6: second fold
+    // s6: low half and addend, Q times the modulus difference
     mrc_is_digit_s6 <= mrc_is_digit_s5;
     mrc_j_s6 <= mrc_j_s5;
     mrc_c_s6 <= mrc_c_s5;
-    mrc_fold_s6 <= ({20'd0, mrc_fold_s5[44:32]} * {21'd0, mrc_c_s5}) + {1'b0, mrc_fold_s5[31:0]};
-    mrc_q_s6 <= mrc_q_s5;
+    mrc_partial_s6 <= {1'b0, mrc_low_half_s5} + {17'd0, mrc_addend_s5};
+    mrc_high_half_s6 <= mrc_high_half_s5;
+    mrc_q_product_s6 <= {2'b00, mrc_q_own_s5} - {2'b00, mrc_q_round_s5};
 
-    // s7: last carry
+    // s7: product sum, fold products of Q
     mrc_is_digit_s7 <= mrc_is_digit_s6;
     mrc_j_s7 <= mrc_j_s6;
     mrc_c_s7 <= mrc_c_s6;
-    mrc_fold_s7 <= mrc_fold_s6[32] ? mrc_fold_s6[31:0] + {{(WORD - C_W) {1'b0}}, mrc_c_s6} :
-        mrc_fold_s6[31:0];
-    mrc_q_s7 <= mrc_q_s6;
+    mrc_sum_s7 <= {15'd0, mrc_partial_s6} + {mrc_high_half_s6, 16'd0};
+    mrc_q_high_low_s7 <= mrc_q_high_low_s6;
+    mrc_q_high_high_s7 <= mrc_q_high_high_s6;
+    mrc_q_low_s7 <= mrc_q_product_s6[31:0];
 
-    // s8: canonical
+    // s8: first fold products
     mrc_is_digit_s8 <= mrc_is_digit_s7;
     mrc_j_s8 <= mrc_j_s7;
     mrc_c_s8 <= mrc_c_s7;
-    mrc_result_s8 <= mrc_canon_s7[32] ? mrc_canon_s7[31:0] : mrc_fold_s7;
-    mrc_q_s8 <= mrc_q_s7;
+    mrc_fold_low_product_s8 <= {6'd0, mrc_sum_s7[63:32]} * {32'd0, mrc_c_s7[5:0]};
+    mrc_fold_high_product_s8 <= {6'd0, mrc_sum_s7[63:32]} * {32'd0, mrc_c_s7[11:6]};
+    mrc_fold_low_s8 <= mrc_sum_s7[31:0];
+    mrc_q_high_product_s8 <= mrc_q_high_product_s7;
+    mrc_q_low_s8 <= mrc_q_low_s7;
+
+    // s9: first fold product sum
+    mrc_is_digit_s9 <= mrc_is_digit_s8;
+    mrc_j_s9 <= mrc_j_s8;
+    mrc_c_s9 <= mrc_c_s8;
+    mrc_fold_product_s9 <= {6'd0, mrc_fold_low_product_s8} + {mrc_fold_high_product_s8, 6'd0};
+    mrc_fold_low_s9 <= mrc_fold_low_s8;
+    mrc_q_fold_s9 <= mrc_q_fold_s8;
+
+    // s10: first fold
+    mrc_is_digit_s10 <= mrc_is_digit_s9;
+    mrc_j_s10 <= mrc_j_s9;
+    mrc_c_s10 <= mrc_c_s9;
+    mrc_fold_s10 <= {1'b0, mrc_fold_product_s9} + {13'd0, mrc_fold_low_s9};
+    mrc_q_s10 <= mrc_q_fixed_s9;
+
+    // s11: second fold products
+    mrc_is_digit_s11 <= mrc_is_digit_s10;
+    mrc_j_s11 <= mrc_j_s10;
+    mrc_c_s11 <= mrc_c_s10;
+    mrc_fold2_low_product_s11 <= {6'd0, mrc_fold_s10[44:32]} * {13'd0, mrc_c_s10[5:0]};
+    mrc_fold2_high_product_s11 <= {6'd0, mrc_fold_s10[44:32]} * {13'd0, mrc_c_s10[11:6]};
+    mrc_fold2_low_s11 <= mrc_fold_s10[31:0];
+    mrc_q_s11 <= mrc_q_s10;
+
+    // s12: second fold product sum
+    mrc_is_digit_s12 <= mrc_is_digit_s11;
+    mrc_j_s12 <= mrc_j_s11;
+    mrc_c_s12 <= mrc_c_s11;
+    mrc_fold2_product_s12 <= {6'd0, mrc_fold2_low_product_s11} + {mrc_fold2_high_product_s11, 6'd0};
+    mrc_fold2_low_s12 <= mrc_fold2_low_s11;
+    mrc_q_s12 <= mrc_q_s11;
+
+    // s13: second fold
+    mrc_is_digit_s13 <= mrc_is_digit_s12;
+    mrc_j_s13 <= mrc_j_s12;
+    mrc_c_s13 <= mrc_c_s12;
+    mrc_fold_s13 <= {8'd0, mrc_fold2_product_s12} + {1'b0, mrc_fold2_low_s12};
+    mrc_q_s13 <= mrc_q_s12;
+
+    // s14: last carry
+    mrc_is_digit_s14 <= mrc_is_digit_s13;
+    mrc_j_s14 <= mrc_j_s13;
+    mrc_c_s14 <= mrc_c_s13;
+    mrc_fold_s14 <= mrc_fold_s13[32] ? mrc_fold_s13[31:0] + {{(WORD - C_W) {1'b0}}, mrc_c_s13} :
+        mrc_fold_s13[31:0];
+    mrc_q_s14 <= mrc_q_s13;
+
+    // s15: canonical
+    mrc_is_digit_s15 <= mrc_is_digit_s14;
+    mrc_j_s15 <= mrc_j_s14;
+    mrc_c_s15 <= mrc_c_s14;
+    mrc_result_s15 <= mrc_canon_s14[32] ? mrc_canon_s14[31:0] : mrc_fold_s14;
+    mrc_q_s15 <= mrc_q_s14;
   end
 
 endmodule

@@ -52,8 +52,24 @@ module sjp_revconv_recon #(
   localparam XTOP_BITS = 24;
   localparam Q_BITS = 8;
   localparam D_W = TOP_BITS + 1;
-  localparam STEP_GAP = 6;
+  localparam STEP_GAP = 9;
   localparam OUT_DEPTH = 4;
+
+  // left channel moduli
+  // The generated functions decode every index of both bases. We pack only the
+  // left channels into constants, which keeps the ROMs built from them small.
+  function [K_MAX*C_W-1:0] left_c_table;
+    input integer count;
+    integer channel;
+    begin
+      left_c_table = {(K_MAX * C_W) {1'b0}};
+      for (channel = 0; channel < count; channel = channel + 1) begin
+        left_c_table[channel*C_W+:C_W] = sjp_modulus_c({channel[CH_W-1:0], 1'b0});
+      end
+    end
+  endfunction
+
+  localparam [K_MAX*C_W-1:0] LEFT_C = left_c_table(K_MAX);
 
   // main states
   localparam [2:0] ST_IDLE = 3'd0;
@@ -257,6 +273,7 @@ module sjp_revconv_recon #(
   wire [DWORD-1:0] rec_r_rd_data;
   reg [1:0] top_read_count;
   reg [3:0] divide_count;
+  reg [XTOP_BITS+1:0] divide_shifted;
   reg [XTOP_BITS:0] divide_remainder;
   reg [Q_BITS-1:0] divide_quotient;
   reg [DWORD-1:0] top_low_word;
@@ -264,8 +281,8 @@ module sjp_revconv_recon #(
   wire [XTOP_BITS-1:0] top_window_bits = bottom_window(
       rec_r_rd_data, top_low_word, scan_shift[5:0]
   );
-  wire [XTOP_BITS+1:0] divide_trial = {1'b0, divide_remainder} -
-      ({{(XTOP_BITS + 2 - D_W) {1'b0}}, scan_divisor} << divide_count[2:0]);
+  // the divisor is shifted one place per step rather than by the count
+  wire [XTOP_BITS+1:0] divide_trial = {1'b0, divide_remainder} - divide_shifted;
 
   // final pass
   reg [WORDS_W:0] final_count;
@@ -353,6 +370,7 @@ module sjp_revconv_recon #(
       settle_count <= 4'd0;
       top_read_count <= 2'd0;
       divide_count <= 4'd0;
+      divide_shifted <= {(XTOP_BITS + 2) {1'b0}};
       divide_remainder <= {(XTOP_BITS + 1) {1'b0}};
       divide_quotient <= {Q_BITS{1'b0}};
       top_low_word <= {DWORD{1'b0}};
@@ -408,12 +426,14 @@ module sjp_revconv_recon #(
               divide_remainder <= {1'b0, top_window_bits};
               divide_quotient <= {Q_BITS{1'b0}};
               divide_count <= Q_BITS - 1;
+              divide_shifted <= {{(XTOP_BITS + 2 - D_W) {1'b0}}, scan_divisor} << (Q_BITS - 1);
             end
           end
           ST_DIVIDE: begin
             if (!divide_trial[XTOP_BITS+1]) divide_remainder <= divide_trial[XTOP_BITS:0];
             divide_quotient <= {divide_quotient[Q_BITS-2:0], !divide_trial[XTOP_BITS+1]};
             divide_count <= divide_count - 4'd1;
+            divide_shifted <= divide_shifted >> 1;
             if (divide_count == 4'd0) begin
               rec_state <= ST_FINAL;
               final_count <= {(WORDS_W + 1) {1'b0}};
@@ -446,7 +466,7 @@ module sjp_revconv_recon #(
   reg horner_first_h1;
   reg horner_mask_h1;
   reg [R_ADDR_W-1:0] horner_addr_h1;
-  reg [CH_W-1:0] horner_channel_h1;
+  reg [CA_W-1:0] horner_channel_h1;
   reg horner_valid_h2;
   reg horner_first_h2;
   reg horner_mask_h2;
@@ -455,19 +475,52 @@ module sjp_revconv_recon #(
   reg horner_valid_h3;
   reg horner_first_h3;
   reg [R_ADDR_W-1:0] horner_addr_h3;
-  reg [DWORD-1:0] horner_shifted_h3;
-  reg [43:0] horner_low_product_h3;
-  reg [43:0] horner_high_product_h3;
+  reg [C_W-1:0] horner_c_h3;
+  reg [DWORD-1:0] horner_word_h3;
+  reg [31:0] horner_digit_h3;
   reg horner_valid_h4;
   reg horner_first_h4;
   reg [R_ADDR_W-1:0] horner_addr_h4;
-  reg [77:0] horner_difference_h4;
+  reg [DWORD-1:0] horner_shifted_h4;
+  reg [37:0] horner_product0_h4;
+  reg [37:0] horner_product1_h4;
+  reg [37:0] horner_product2_h4;
+  reg [37:0] horner_product3_h4;
+  reg horner_valid_h5;
+  reg horner_first_h5;
+  reg [R_ADDR_W-1:0] horner_addr_h5;
+  reg [DWORD-1:0] horner_shifted_h5;
+  reg [43:0] horner_low_product_h5;
+  reg [43:0] horner_high_product_h5;
+  reg horner_valid_h6;
+  reg horner_first_h6;
+  reg [R_ADDR_W-1:0] horner_addr_h6;
+  reg [77:0] horner_partial_h6;
+  reg [43:0] horner_high_product_h6;
+  reg horner_valid_h7;
+  reg horner_first_h7;
+  reg [R_ADDR_W-1:0] horner_addr_h7;
+  reg [77:0] horner_difference_h7;
   reg [31:0] horner_previous_high;
   reg [13:0] horner_carry;
 
-  wire [DWORD-1:0] horner_word_h2 = horner_mask_h2 ? {DWORD{1'b0}} : rec_r_rd_data;
-  wire [77:0] horner_sum_h4 = horner_difference_h4 +
-      (horner_first_h4 ? 78'd0 : {{64{horner_carry[13]}}, horner_carry});
+  // carry into the next word
+  // The carry loop is too slow through a 78-bit add. Only the low 14 bits see
+  // the carry itself, and the bits above move by at most one, so the top part
+  // is picked from two flags of the middle bits.
+  wire [13:0] horner_carry_in_h7 = horner_first_h7 ? 14'd0 : horner_carry;
+  wire [15:0] horner_low_sum_h7 = {2'b00, horner_difference_h7[13:0]} +
+      {{2{horner_carry_in_h7[13]}}, horner_carry_in_h7};
+  wire [49:0] horner_middle_h7 = horner_difference_h7[63:14] +
+      {{48{horner_low_sum_h7[15]}}, horner_low_sum_h7[15:14]};
+  wire horner_middle_ones_h7 = &horner_difference_h7[63:14];
+  wire horner_middle_zero_h7 = ~|horner_difference_h7[63:14];
+  wire [13:0] horner_top_h7 = horner_difference_h7[77:64];
+  wire [13:0] horner_carry_next_h7 =
+      (horner_low_sum_h7[15] && horner_middle_zero_h7) ? horner_top_h7 - 14'd1 :
+      ((horner_low_sum_h7[15:14] == 2'b01) && horner_middle_ones_h7) ? horner_top_h7 + 14'd1 :
+      horner_top_h7;
+  wire [77:0] horner_sum_h7 = {horner_carry_next_h7, horner_middle_h7, horner_low_sum_h7[13:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,13 +528,19 @@ module sjp_revconv_recon #(
       horner_valid_h2 <= 1'b0;
       horner_valid_h3 <= 1'b0;
       horner_valid_h4 <= 1'b0;
+      horner_valid_h5 <= 1'b0;
+      horner_valid_h6 <= 1'b0;
+      horner_valid_h7 <= 1'b0;
       r_wr_en <= 1'b0;
     end else begin
       horner_valid_h1 <= horner_issue;
       horner_valid_h2 <= horner_valid_h1;
       horner_valid_h3 <= horner_valid_h2;
       horner_valid_h4 <= horner_valid_h3;
-      r_wr_en <= horner_valid_h4;
+      horner_valid_h5 <= horner_valid_h4;
+      horner_valid_h6 <= horner_valid_h5;
+      horner_valid_h7 <= horner_valid_h6;
+      r_wr_en <= horner_valid_h7;
     end
   end
 
@@ -489,32 +548,51 @@ module sjp_revconv_recon #(
     horner_first_h1 <= (horner_cycle == {CH_W{1'b0}});
     horner_mask_h1 <= (horner_cycle >= horner_present);
     horner_addr_h1 <= horner_cycle[R_ADDR_W-1:0];
-    horner_channel_h1 <= horner_channel;
+    horner_channel_h1 <= horner_channel[CA_W-1:0];
 
     horner_first_h2 <= horner_first_h1;
     horner_mask_h2 <= horner_mask_h1;
     horner_addr_h2 <= horner_addr_h1;
-    horner_c_h2 <= sjp_modulus_c({horner_channel_h1, 1'b0});
+    horner_c_h2 <= LEFT_C[horner_channel_h1*C_W+:C_W];
 
-    // shift up by 32 and the c multiple, the digit enters at the bottom
+    // words above the value so far enter as zero
     horner_first_h3 <= horner_first_h2;
     horner_addr_h3 <= horner_addr_h2;
-    horner_shifted_h3 <= {
-      horner_word_h2[31:0], horner_first_h2 ? rec_digit_rd_data : horner_previous_high
-    };
-    if (horner_valid_h2) horner_previous_high <= horner_word_h2[63:32];
-    horner_low_product_h3 <= {12'd0, horner_word_h2[31:0]} * {32'd0, horner_c_h2};
-    horner_high_product_h3 <= {12'd0, horner_word_h2[63:32]} * {32'd0, horner_c_h2};
+    horner_c_h3 <= horner_c_h2;
+    horner_word_h3 <= horner_mask_h2 ? {DWORD{1'b0}} : rec_r_rd_data;
+    horner_digit_h3 <= rec_digit_rd_data;
 
+    // shift up by 32 and the c multiple, the digit enters at the bottom
     horner_first_h4 <= horner_first_h3;
     horner_addr_h4 <= horner_addr_h3;
-    horner_difference_h4 <= {14'd0, horner_shifted_h3} - {2'b00, horner_high_product_h3, 32'd0} -
-        {34'd0, horner_low_product_h3};
+    horner_shifted_h4 <= {
+      horner_word_h3[31:0], horner_first_h3 ? horner_digit_h3 : horner_previous_high
+    };
+    if (horner_valid_h3) horner_previous_high <= horner_word_h3[63:32];
+    horner_product0_h4 <= {6'd0, horner_word_h3[31:0]} * {32'd0, horner_c_h3[5:0]};
+    horner_product1_h4 <= {6'd0, horner_word_h3[31:0]} * {32'd0, horner_c_h3[11:6]};
+    horner_product2_h4 <= {6'd0, horner_word_h3[63:32]} * {32'd0, horner_c_h3[5:0]};
+    horner_product3_h4 <= {6'd0, horner_word_h3[63:32]} * {32'd0, horner_c_h3[11:6]};
+
+    horner_first_h5 <= horner_first_h4;
+    horner_addr_h5 <= horner_addr_h4;
+    horner_shifted_h5 <= horner_shifted_h4;
+    horner_low_product_h5 <= {6'd0, horner_product0_h4} + {horner_product1_h4, 6'd0};
+    horner_high_product_h5 <= {6'd0, horner_product2_h4} + {horner_product3_h4, 6'd0};
+
+    horner_first_h6 <= horner_first_h5;
+    horner_addr_h6 <= horner_addr_h5;
+    horner_partial_h6 <= {14'd0, horner_shifted_h5} - {34'd0, horner_low_product_h5};
+    horner_high_product_h6 <= horner_high_product_h5;
+
+    horner_first_h7 <= horner_first_h6;
+    horner_addr_h7 <= horner_addr_h6;
+    horner_difference_h7 <= horner_partial_h6 - {2'b00, horner_high_product_h6, 32'd0};
 
     // signed carry into the next word
-    if (horner_valid_h4) horner_carry <= horner_sum_h4[77:64];
-    r_wr_addr <= horner_addr_h4;
-    r_wr_data <= horner_sum_h4[DWORD-1:0];
+    if (horner_valid_h7) horner_carry <= horner_sum_h7[77:64];
+    r_wr_addr <= horner_addr_h7;
+    r_wr_data <= horner_sum_h7[DWORD-1:0];
   end
 
   // final pass pipeline
@@ -532,22 +610,55 @@ module sjp_revconv_recon #(
   reg [B_ADDR_W-1:0] final_index_g3;
   reg [DWORD-1:0] final_n_g3;
   reg [DWORD-1:0] final_x_g3;
-  reg [71:0] final_multiple_g3;
+  reg [39:0] final_multiple_low_g3;
+  reg [39:0] final_multiple_high_g3;
   reg final_valid_g4;
   reg final_tail_g4;
   reg final_first_g4;
   reg [B_ADDR_W-1:0] final_index_g4;
-  reg [73:0] final_low_g4;
-  reg [73:0] final_high_g4;
+  reg [DWORD-1:0] final_n_g4;
+  reg [DWORD-1:0] final_x_g4;
+  reg [71:0] final_multiple_g4;
+  reg final_valid_g5;
+  reg final_tail_g5;
+  reg final_first_g5;
+  reg [B_ADDR_W-1:0] final_index_g5;
+  reg [DWORD-1:0] final_n_g5;
+  reg [73:0] final_low_g5;
+  reg final_valid_g6;
+  reg final_tail_g6;
+  reg final_first_g6;
+  reg [B_ADDR_W-1:0] final_index_g6;
+  reg [73:0] final_low_g6;
+  reg [73:0] final_high_g6;
   reg [9:0] final_low_borrow;
   reg [9:0] final_high_borrow;
   reg final_first_g1;
   reg final_first_g2;
 
-  wire [73:0] final_low_sum_g4 = final_low_g4 +
-      (final_first_g4 ? 74'd0 : {{64{final_low_borrow[9]}}, final_low_borrow});
-  wire [73:0] final_high_sum_g4 = final_high_g4 +
-      (final_first_g4 ? 74'd0 : {{64{final_high_borrow[9]}}, final_high_borrow});
+  // borrow into the next word, looked ahead as in the Horner pass
+  function [73:0] add_borrow;
+    input [73:0] difference;
+    input [9:0] borrow;
+    reg [11:0] low_sum;
+    reg [53:0] middle;
+    begin
+      low_sum = {2'b00, difference[9:0]} + {{2{borrow[9]}}, borrow};
+      middle  = difference[63:10] + {{52{low_sum[11]}}, low_sum[11:10]};
+      if (low_sum[11] && (difference[63:10] == {54{1'b0}}))
+        add_borrow = {difference[73:64] - 10'd1, middle, low_sum[9:0]};
+      else if ((low_sum[11:10] == 2'b01) && (difference[63:10] == {54{1'b1}}))
+        add_borrow = {difference[73:64] + 10'd1, middle, low_sum[9:0]};
+      else add_borrow = {difference[73:64], middle, low_sum[9:0]};
+    end
+  endfunction
+
+  wire [73:0] final_low_sum_g6 = add_borrow(
+      final_low_g6, final_first_g6 ? 10'd0 : final_low_borrow
+  );
+  wire [73:0] final_high_sum_g6 = add_borrow(
+      final_high_g6, final_first_g6 ? 10'd0 : final_high_borrow
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -555,6 +666,8 @@ module sjp_revconv_recon #(
       final_valid_g2 <= 1'b0;
       final_valid_g3 <= 1'b0;
       final_valid_g4 <= 1'b0;
+      final_valid_g5 <= 1'b0;
+      final_valid_g6 <= 1'b0;
       final_done <= 1'b0;
       final_select_high <= 1'b0;
       b_wr_en <= 1'b0;
@@ -563,11 +676,13 @@ module sjp_revconv_recon #(
       final_valid_g2 <= final_valid_g1;
       final_valid_g3 <= final_valid_g2;
       final_valid_g4 <= final_valid_g3;
-      b_wr_en <= final_valid_g4 && !final_tail_g4;
+      final_valid_g5 <= final_valid_g4;
+      final_valid_g6 <= final_valid_g5;
+      b_wr_en <= final_valid_g6 && !final_tail_g6;
       if (rec_state != ST_FINAL) final_done <= 1'b0;
-      else if (final_valid_g4 && final_tail_g4) begin
+      else if (final_valid_g6 && final_tail_g6) begin
         final_done <= 1'b1;
-        final_select_high <= !final_high_sum_g4[73];
+        final_select_high <= !final_high_sum_g6[73];
       end
     end
   end
@@ -588,20 +703,34 @@ module sjp_revconv_recon #(
     final_index_g3 <= final_index_g2;
     final_n_g3 <= final_n_g2;
     final_x_g3 <= rec_r_rd_data;
-    final_multiple_g3 <= {8'd0, final_n_g2} * {64'd0, divide_quotient};
+    final_multiple_low_g3 <= {8'd0, final_n_g2[31:0]} * {32'd0, divide_quotient};
+    final_multiple_high_g3 <= {8'd0, final_n_g2[63:32]} * {32'd0, divide_quotient};
 
     final_tail_g4 <= final_tail_g3;
     final_first_g4 <= final_first_g3;
     final_index_g4 <= final_index_g3;
-    final_low_g4 <= {10'd0, final_x_g3} - {2'b00, final_multiple_g3};
-    final_high_g4 <= {10'd0, final_x_g3} - {2'b00, final_multiple_g3} - {10'd0, final_n_g3};
+    final_n_g4 <= final_n_g3;
+    final_x_g4 <= final_x_g3;
+    final_multiple_g4 <= {32'd0, final_multiple_low_g3} + {final_multiple_high_g3, 32'd0};
 
-    if (final_valid_g4) begin
-      final_low_borrow  <= final_low_sum_g4[73:64];
-      final_high_borrow <= final_high_sum_g4[73:64];
+    final_tail_g5 <= final_tail_g4;
+    final_first_g5 <= final_first_g4;
+    final_index_g5 <= final_index_g4;
+    final_n_g5 <= final_n_g4;
+    final_low_g5 <= {10'd0, final_x_g4} - {2'b00, final_multiple_g4};
+
+    final_tail_g6 <= final_tail_g5;
+    final_first_g6 <= final_first_g5;
+    final_index_g6 <= final_index_g5;
+    final_low_g6 <= final_low_g5;
+    final_high_g6 <= final_low_g5 - {10'd0, final_n_g5};
+
+    if (final_valid_g6) begin
+      final_low_borrow  <= final_low_sum_g6[73:64];
+      final_high_borrow <= final_high_sum_g6[73:64];
     end
-    b_wr_addr <= final_index_g4;
-    b_wr_data <= {final_low_sum_g4[DWORD-1:0], final_high_sum_g4[DWORD-1:0]};
+    b_wr_addr <= final_index_g6;
+    b_wr_data <= {final_low_sum_g6[DWORD-1:0], final_high_sum_g6[DWORD-1:0]};
   end
 
   // output FIFO
@@ -632,7 +761,9 @@ module sjp_revconv_recon #(
   assign rec_result_ready = (rec_state == ST_OUTPUT);
   assign rec_busy = (rec_state != ST_IDLE) || (rec_scan_state == SC_READ) || rec_ks_held ||
       (rec_scan_state == SC_NORMALIZE) || (rec_ks_pending != 4'd0) || horner_valid_h1 ||
-      horner_valid_h2 || horner_valid_h3 || horner_valid_h4 || r_wr_en || final_valid_g1 ||
-      final_valid_g2 || final_valid_g3 || final_valid_g4 || b_wr_en;
+      horner_valid_h2 || horner_valid_h3 || horner_valid_h4 || horner_valid_h5 || horner_valid_h6 ||
+      horner_valid_h7 || r_wr_en || final_valid_g1 ||
+      final_valid_g2 || final_valid_g3 || final_valid_g4 || final_valid_g5 ||
+      final_valid_g6 || b_wr_en;
 
 endmodule
