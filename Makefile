@@ -29,6 +29,11 @@ elab:
 test:
 	bash scripts/run_tests.sh $(BUILD)
 
+# coverage: every test with line, branch and cover-point coverage, at least 90% on rtl/
+.PHONY: coverage
+coverage:
+	bash scripts/coverage.sh $(BUILD)
+
 tables:
 	python3 scripts/gen_moduli.py
 
@@ -47,3 +52,24 @@ synth:
 synth-unit:
 	$(if $(TOP),,$(error synth-unit needs TOP=<module>))
 	bash syn/synth.sh $(TOP) $(or $(SIZE),large) $(BUILD)/syn
+
+# mutants: every row of dv/mutants.tsv on its own copy under build/mutants, against its test
+.PHONY: mutants
+mutants:
+	python3 scripts/mutants.py run
+
+# formal: SymbiYosys on the context manager at CONTEXTS=2, LANES=8, MAX_BITS=2048.
+# Every task must end PASS. One that fails or stays undecided fails the target,
+# unless dv/known_failures.list names it as formal_<task>.
+FORMAL_TASKS = banks states order progress arb
+.PHONY: formal
+formal:
+	rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	-sby -f -j 2 --prefix $(BUILD)/formal/ctxmgr dv/formal/sjp_ctxmgr.sby $(FORMAL_TASKS) \
+	  > $(BUILD)/formal/sby.log 2>&1
+	@failed=0; for task in $(FORMAL_TASKS); do \
+	  result=$$(cat $(BUILD)/formal/ctxmgr_$$task/status 2> /dev/null || echo "NONE"); \
+	  if [ "$${result%% *}" = PASS ]; then echo "PASS formal_$$task ($$result)"; \
+	  elif grep -q "^formal_$$task *|" dv/known_failures.list; then echo "KNOWN formal_$$task ($$result)"; \
+	  else echo "FAIL formal_$$task ($$result)"; failed=1; fi; \
+	done; exit $$failed

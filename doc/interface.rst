@@ -156,7 +156,9 @@ commands. A command holds its place from the push until its completion
 has been written into the completion queue, so at most 16 commands are
 outstanding. A push
 while 16 are outstanding gets SLVERR and sets OVERFLOW, and the command is
-dropped. Tags are not checked for uniqueness.
+dropped. A push decided in the same cycle as a completion is written into
+the completion queue sees the count from before that cycle, so it is
+refused if 16 were outstanding. Tags are not checked for uniqueness.
 
 =========== ====== ================================ ===============
 opcode      value  CMD_SRC                          CMD_DST
@@ -272,7 +274,9 @@ from         event                       to
 ============ =========================== ===================================
 EMPTY, READY KEY_LOAD starts on it       LOADING
 LOADING      load passes every check     READY
-LOADING      load fails or is aborted    ZEROIZING
+LOADING      load fails                  EMPTY (key setup clears every word
+                                         of the slot before it reports)
+LOADING      load is aborted             ZEROIZING
 READY        KEY_COMMIT                  ACTIVE (the old ACTIVE slot becomes
                                          RETIRED, or ZEROIZING if no job
                                          holds it)
@@ -326,8 +330,10 @@ pushed before the abort completes ABORTED. In detail:
 * A waiting job, load or commit completes ABORTED.
 * A running job stops at its next Montgomery-product boundary. Its
   products drain and are discarded, and it completes ABORTED. If it is
-  writing its result, no further result words are written. Beats of a
-  burst already started are sent with ``wstrb`` 0.
+  writing its result, the abort reaches the write channel within 8 cycles
+  of the cycle in which the ABORT write is accepted. Every result beat
+  first offered after that is still sent, with ``wstrb`` 0, so the bursts
+  of the result complete without changing memory.
 * A running KEY_LOAD stops. It writes nothing more into its slot, waits
   for its outstanding reads and lane work to drain, and then its slot is
   zeroized and becomes EMPTY. It completes ABORTED once that is done.

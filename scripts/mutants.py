@@ -32,6 +32,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -543,14 +544,16 @@ def reuse_objects(base, objdir):
 
 def simulate(source, objdir, test, log, limit):
     top, _params, _sources, runargs, _vflags = test_entry(test)
-    command = f"{objdir}/V{top} +verilator+rand+reset+2 {runargs}"
+    # exec, so that a time-out stops the model itself and not only the shell
+    command = f"exec stdbuf -oL {objdir}/V{top} +verilator+rand+reset+2 {runargs}"
     started = time.time()
     with open(log, "w") as out:
         try:
             code = subprocess.run(command, shell=True, cwd=source, stdout=out,
                                   stderr=subprocess.STDOUT, timeout=limit).returncode
         except subprocess.TimeoutExpired:
-            return "timeout", time.time() - started
+            # a failure the testbench reported before the limit still counts
+            return ("fail" if first_failure(log) else "timeout"), time.time() - started
     with open(log, errors="replace") as handle:
         text = handle.read()
     passed = re.search(r"^[0-9]+ passed, 0 failed", text, re.M) is not None
@@ -560,8 +563,7 @@ def simulate(source, objdir, test, log, limit):
 def first_failure(log):
     with open(log, errors="replace") as handle:
         for text in handle:
-            if re.search(r"FAIL|Error|error|Assertion|watchdog|failed", text) and \
-                    not re.match(r"^[0-9]+ passed, 0 failed", text):
+            if re.search(r"\bFAIL\b|%Error|Assertion failed|watchdog|[1-9][0-9]* failed", text):
                 return text.strip()[:120]
     return ""
 
@@ -594,46 +596,51 @@ def run(args):
     started = time.time()
 
     # baseline: one build of the unchanged tree per test, reused by its mutants
-    baseline = {}
     tests = sorted({row["test"] for row in rows})
     build_names = {}
     for test in tests:
         top, params, sources, _runargs, vflags = test_entry(test)
         build_key = hashlib.md5(f"{top} {params} {sources} {vflags}".encode()).hexdigest()[:8]
         build_names[test] = f"{top}-{build_key}"
-    copy_tree(os.path.join(build, "base", "src"))
+    base_source = os.path.join(build, "base", "src")
+    copy_tree(base_source)
+    slots = threading.Semaphore(jobs)
+    lock = threading.Lock()
+    built = {}
 
     def prepare(key):
         objdir = os.path.join(build, "base", key)
         test = next(t for t in tests if build_names[t] == key)
         log = os.path.join(build, "base", key + ".build.log")
-        ok = verilate(os.path.join(build, "base", "src"), objdir, test, log) and \
-            make(objdir, test_entry(test)[0], log, 2)
-        return key, ok
-
-    with ThreadPoolExecutor(jobs) as pool:
-        built = dict(pool.map(prepare, sorted(set(build_names.values()))))
+        with slots:
+            return verilate(base_source, objdir, test, log) and \
+                make(objdir, test_entry(test)[0], log, 2)
 
     def check(test):
         key = build_names[test]
-        if not built[key]:
-            return test, ("no build", 0.0)
-        tag = hashlib.md5(test.encode()).hexdigest()[:6]
-        log = os.path.join(build, "base", f"{test.split()[0]}-{tag}.log")
-        result, seconds = simulate(os.path.join(build, "base", "src"),
-                                   os.path.join(build, "base", key), test, log, args.timeout)
-        return test, (result, seconds)
-
-    with ThreadPoolExecutor(jobs) as pool:
-        baseline = dict(pool.map(check, tests))
-    for test in tests:
-        print(f"baseline {test}: {baseline[test][0]} in {baseline[test][1]:.0f} s")
+        with lock:
+            if key not in built:
+                built[key] = pool.submit(prepare, key)
+        if not built[key].result():
+            result = ("no build", 0.0)
+        else:
+            tag = hashlib.md5(test.encode()).hexdigest()[:6]
+            log = os.path.join(build, "base", f"{test.split()[0]}-{tag}.log")
+            with slots:
+                result = simulate(base_source, os.path.join(build, "base", key), test, log,
+                                  args.timeout)
+        print(f"baseline {test}: {result[0]} in {result[1]:.0f} s", flush=True)
+        return result
 
     def one(row):
         test = row["test"]
         key = build_names[test]
-        if baseline[test][0] != "pass":
+        if baseline[test].result()[0] != "pass":
             return row, "pending", 0.0, "baseline does not pass"
+        with slots:
+            return mutant(row, test, key)
+
+    def mutant(row, test, key):
         folder = os.path.join(build, row["id"])
         source = os.path.join(folder, "src")
         copy_tree(source)
@@ -647,16 +654,23 @@ def run(args):
         reuse_objects(os.path.join(build, "base", key), objdir)
         if not make(objdir, test_entry(test)[0], log, 2):
             return row, "no build", time.time() - begin, "c++"
-        limit = max(120.0, 4 * baseline[test][1])
+        limit = max(120.0, 4 * baseline[test].result()[1])
         result, seconds = simulate(source, objdir, test, os.path.join(folder, "test.log"), limit)
         if result == "timeout":
             return row, "timeout", seconds, f"over {limit:.0f} s"
+        if seconds >= limit:
+            return row, "killed", seconds, "before the time-out: " + first_failure(
+                os.path.join(folder, "test.log"))
         if result == "fail":
             return row, "killed", seconds, first_failure(os.path.join(folder, "test.log"))
         return row, "survived", seconds, ""
 
-    with ThreadPoolExecutor(jobs) as pool:
-        results = list(pool.map(one, rows))
+    # the pools only wait, the semaphore keeps at most jobs builds or runs going
+    with ThreadPoolExecutor(len(tests) + len(set(build_names.values()))) as pool, \
+            ThreadPoolExecutor(len(rows) + len(tests) or 1) as workers:
+        baseline = {test: workers.submit(check, test) for test in tests}
+        futures = [workers.submit(one, row) for row in rows]
+        results = [future.result() for future in futures]
 
     with open(os.path.join(build, "results.tsv"), "w") as out:
         out.write("id\tunit\tclass\ttest\tresult\tseconds\tdetail\n")

@@ -115,6 +115,13 @@ module sjp_axi_master_checker #(
     end
   end
 
+  // Cover points
+  c_write_beat_masked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && m_axi_wready && m_axi_wstrb == 8'd0);
+  c_reads_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) reads_open == OUTSTANDING);
+
 endmodule
 
 bind sjp_axi_master sjp_axi_master_checker #(

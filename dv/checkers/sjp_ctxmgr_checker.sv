@@ -18,6 +18,7 @@ module sjp_ctxmgr_checker #(
     input wire [2:0] cpl_status,
     input wire load_valid,
     input wire load_ready,
+    input wire [$clog2(CONTEXTS)-1:0] load_ctx,
     input wire [$clog2(CONTEXTS):0] load_bank,
     input wire [31:0] load_addr,
     input wire load_busy,
@@ -28,11 +29,33 @@ module sjp_ctxmgr_checker #(
     input wire [CONTEXTS-1:0] job_ready,
     input wire [CONTEXTS*($clog2(CONTEXTS)+1)-1:0] job_bank,
     input wire [32*CONTEXTS-1:0] job_src,
+    input wire [7*CONTEXTS-1:0] job_words,
+    input wire [4*CONTEXTS-1:0] job_class,
+    input wire [7*CONTEXTS-1:0] job_ebits,
+    input wire [64*CONTEXTS-1:0] job_e,
+    input wire [CONTEXTS-1:0] job_done,
+    input wire [CONTEXTS-1:0] ctx_running,
     input wire [3*2*CONTEXTS-1:0] slot_state,
     input wire [2*CONTEXTS-1:0] slot_pinned,
     input wire [CONTEXTS-1:0] shadow,
+    input wire [CONTEXTS-1:0] prod_valid,
+    input wire [CONTEXTS-1:0] prod_ready,
+    input wire [CONTEXTS-1:0] prod_done,
     input wire [1:0] job_prg_valid,
-    input wire [1:0] job_prg_ready
+    input wire [1:0] job_prg_ready,
+    input wire abort_valid,
+    input wire [15:0] entry_valid,
+    input wire [15:0] entry_wait,
+    input wire [15:0] entry_done,
+    input wire [15:0] entry_abort,
+    input wire [15:0] entry_is_job,
+    input wire [15:0] entry_is_load,
+    input wire [15:0] entry_is_commit,
+    input wire load_abort,
+    input wire [CONTEXTS-1:0] job_abort,
+    input wire load_done,
+    input wire [2:0] load_status,
+    input wire [6:0] load_words
 );
 
   `include "sjp_params.vh"
@@ -114,6 +137,87 @@ module sjp_ctxmgr_checker #(
           bank
       ) == BANK_ACTIVE && bank[BANK_W-1:1] == g[BANK_W-2:0])
       else $error("context %0d job issued on a bank that is not ACTIVE", g);
+
+      // one job at a time per context
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          job_valid[g]
+      ) |-> !$past(
+          ctx_running[g]
+      ))
+      else $error("context %0d issued a job while one runs", g);
+
+      // a running job sees one bank and one key until it ends
+      assert property (@(posedge clk) disable iff (!rst_n) ctx_running[g] && $past(
+          ctx_running[g]
+      ) |-> $stable(
+          {
+            job_bank[g*BANK_W+:BANK_W],
+            job_words[g*7+:7],
+            job_class[g*4+:4],
+            job_ebits[g*7+:7],
+            job_e[g*64+:64]
+          }
+      ))
+      else $error("context %0d key changed under a running job", g);
+
+      // a slot turns ACTIVE only from READY with the pointer flip, and
+      // leaves ACTIVE only with the flip, for RETIRED or ZEROIZING
+      for (genvar s = 0; s < 2; s++) begin : g_slot
+        // every slot change is one of the specification's table
+        assert property (@(posedge clk) disable iff (!rst_n) $changed(
+            state_of(2 * g + s)
+        ) |-> ($past(
+            state_of(2 * g + s)
+        ) == BANK_EMPTY && state_of(
+            2 * g + s
+        ) == BANK_LOADING) || ($past(
+            state_of(2 * g + s)
+        ) == BANK_LOADING && state_of(
+            2 * g + s
+        ) inside {BANK_READY, BANK_ZEROIZING, BANK_EMPTY}) || ($past(
+            state_of(2 * g + s)
+        ) == BANK_READY && state_of(
+            2 * g + s
+        ) inside {BANK_LOADING, BANK_ACTIVE}) || ($past(
+            state_of(2 * g + s)
+        ) == BANK_ACTIVE && state_of(
+            2 * g + s
+        ) inside {BANK_RETIRED, BANK_ZEROIZING}) || ($past(
+            state_of(2 * g + s)
+        ) == BANK_RETIRED && state_of(
+            2 * g + s
+        ) == BANK_ZEROIZING) || ($past(
+            state_of(2 * g + s)
+        ) == BANK_ZEROIZING && state_of(
+            2 * g + s
+        ) == BANK_EMPTY))
+        else $error("context %0d slot %0d changed state outside the table", g, s);
+
+        assert property (@(posedge clk) disable iff (!rst_n) state_of(
+            2 * g + s
+        ) == BANK_ACTIVE && $past(
+            state_of(2 * g + s)
+        ) != BANK_ACTIVE |-> $changed(
+            shadow[g]
+        ) && $past(
+            shadow[g]
+        ) == s && $past(
+            state_of(2 * g + s)
+        ) == BANK_READY)
+        else $error("context %0d slot %0d ACTIVE outside a commit", g, s);
+        assert property (@(posedge clk) disable iff (!rst_n) $past(
+            state_of(2 * g + s)
+        ) == BANK_ACTIVE && state_of(
+            2 * g + s
+        ) != BANK_ACTIVE |-> $changed(
+            shadow[g]
+        ) && (state_of(
+            2 * g + s
+        ) == BANK_RETIRED || state_of(
+            2 * g + s
+        ) == BANK_ZEROIZING))
+        else $error("context %0d slot %0d left ACTIVE outside a commit", g, s);
+      end
     end
 
     for (g = 0; g < 2 * CONTEXTS; g = g + 1) begin : g_bank
@@ -126,6 +230,14 @@ module sjp_ctxmgr_checker #(
       else $error("bank %0d pinned in state %0d", g, state_of(g));
       assert property (@(posedge clk) disable iff (!rst_n) state_of(g) <= BANK_ZEROIZING)
       else $error("bank %0d in an unknown state", g);
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          state_of(g)
+      ) == BANK_RETIRED && state_of(
+          g
+      ) != BANK_RETIRED |-> state_of(
+          g
+      ) == BANK_ZEROIZING)
+      else $error("bank %0d left RETIRED for %0d", g, state_of(g));
     end
   endgenerate
 
@@ -136,6 +248,17 @@ module sjp_ctxmgr_checker #(
   ) == BANK_ZEROIZING)
   else $error("zeroize of bank %0d pinned or not ZEROIZING", zero_bank);
 
+  // a load fills its context's shadow slot, never a pinned one
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid |-> load_bank == {load_ctx, shadow[load_ctx]} && !slot_pinned[load_bank])
+  else $error("load into bank %0d, not the free shadow slot", load_bank);
+
+  // one product grant at a time, and only to a waiting context
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(prod_ready))
+  else $error("two product grants in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) (prod_ready & ~prod_valid) == '0)
+  else $error("product granted without a request");
+
   // a running load owns its slot
   assert property (@(posedge clk) disable iff (!rst_n) load_busy |-> state_of(
       load_bank
@@ -143,6 +266,22 @@ module sjp_ctxmgr_checker #(
       load_bank
   ) == BANK_ZEROIZING)
   else $error("load slot %0d left LOADING early", load_bank);
+
+  // Product dones go back only to a context holding a grant
+  int prod_owed[CONTEXTS];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) prod_owed[c] <= 0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        assert (!prod_done[c] || prod_owed[c] > 0)
+        else $error("product done for context %0d with no grant out", c);
+        assert (prod_owed[c] <= 2)
+        else $error("context %0d holds more than two products", c);
+        prod_owed[c] <= prod_owed[c] + int'(prod_valid[c] && prod_ready[c]) - int'(prod_done[c]);
+      end
+    end
+  end
 
   // Completions per context in push order, none lost or duplicated
   logic [7:0] order[CONTEXTS][$];
@@ -168,6 +307,138 @@ module sjp_ctxmgr_checker #(
     end
   end
 
+  // A context with commands outstanding completes one at least every
+  // PROGRESS_CYCLES. We size it for a full queue of private operations, so in
+  // simulation it only catches a hang, and the tight bound is proved formally.
+  localparam int PROGRESS_CYCLES = QUEUE_DEPTH * 1_600_000;
+  int progress_wait[CONTEXTS];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) progress_wait[c] <= 0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if ((cpl_valid && cpl_ready && cpl_ctx == c) || order[c].size() == 0) progress_wait[c] <= 0;
+        else progress_wait[c] <= progress_wait[c] + 1;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < CONTEXTS; g++) begin : g_progress
+    assert property (@(posedge clk) disable iff (!rst_n) progress_wait[g] < PROGRESS_CYCLES)
+    else $error("context %0d made no progress in %0d cycles", g, PROGRESS_CYCLES);
+  end
+
+  // Cover points: completions by opcode and status
+  wire cpl_fire = cpl_valid && cpl_ready;
+
+  c_cpl_key_load :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_op == OP_KEY_LOAD);
+  c_cpl_key_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_op == OP_KEY_COMMIT);
+  c_cpl_rsa_public :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_op == OP_RSA_PUBLIC);
+  c_cpl_rsa_private :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_op == OP_RSA_PRIVATE);
+  c_cpl_unknown_op :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_fire && (cpl_op == 4'd0 || cpl_op > OP_RSA_PRIVATE));
+
+  c_status_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_OK);
+  c_status_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_ABORTED);
+  c_status_no_key :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_NO_KEY);
+  c_status_key_invalid :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_KEY_INVALID);
+  c_status_input_range :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_INPUT_RANGE);
+  c_status_bus_error :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_BUS_ERROR);
+  c_status_bad_command :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_BAD_COMMAND);
+
+  // Bank state transitions of any slot
+  logic [3*2*CONTEXTS-1:0] slot_state_last;
+  logic [8:0] moved;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_state_last <= '0;
+    else slot_state_last <= slot_state;
+  end
+  always_comb begin
+    moved = '0;
+    for (int b = 0; b < 2 * CONTEXTS; b++) begin
+      moved[0] |= slot_state_last[b*3+:3] == BANK_EMPTY && state_of(b) == BANK_LOADING;
+      moved[1] |= slot_state_last[b*3+:3] == BANK_READY && state_of(b) == BANK_LOADING;
+      moved[2] |= slot_state_last[b*3+:3] == BANK_LOADING && state_of(b) == BANK_READY;
+      moved[3] |= slot_state_last[b*3+:3] == BANK_LOADING && state_of(b) == BANK_ZEROIZING;
+      moved[4] |= slot_state_last[b*3+:3] == BANK_READY && state_of(b) == BANK_ACTIVE;
+      moved[5] |= slot_state_last[b*3+:3] == BANK_ACTIVE && state_of(b) == BANK_RETIRED;
+      moved[6] |= slot_state_last[b*3+:3] == BANK_ACTIVE && state_of(b) == BANK_ZEROIZING;
+      moved[7] |= slot_state_last[b*3+:3] == BANK_RETIRED && state_of(b) == BANK_ZEROIZING;
+      moved[8] |= slot_state_last[b*3+:3] == BANK_ZEROIZING && state_of(b) == BANK_EMPTY;
+    end
+  end
+
+  c_bank_empty_to_loading :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[0]);
+  c_bank_ready_to_loading :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[1]);
+  c_bank_loading_to_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[2]);
+  c_bank_loading_to_zeroizing :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[3]);
+  c_bank_ready_to_active :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[4]);
+  c_bank_active_to_retired :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[5]);
+  c_bank_active_to_zeroizing :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[6]);
+  c_bank_retired_to_zeroizing :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[7]);
+  c_bank_zeroizing_to_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[8]);
+
+  // Abort in each command state
+  c_abort_job_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) |(entry_abort & entry_wait & entry_is_job));
+  c_abort_load_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) |(entry_abort & entry_wait & entry_is_load));
+  c_abort_commit_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |(entry_abort & entry_wait & entry_is_commit));
+  c_abort_job_running :
+  cover property (@(posedge clk) disable iff (!rst_n) |(job_abort & ~$past(job_abort)));
+  c_abort_load_running :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(load_abort));
+  c_abort_completion_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) |(entry_abort & entry_done));
+  c_abort_idle_context :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_valid && !(|(entry_abort & entry_valid)));
+
+  // Successful key load at each size (words of 64 bits)
+  c_key_loaded_1024 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_done && load_busy && load_status == ST_OK && load_words == 7'd16);
+  c_key_loaded_1536 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_done && load_busy && load_status == ST_OK && load_words == 7'd24);
+  c_key_loaded_2048 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_done && load_busy && load_status == ST_OK && load_words == 7'd32);
+  c_key_loaded_2560 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_done && load_busy && load_status == ST_OK && load_words == 7'd40);
+  c_key_loaded_3072 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_done && load_busy && load_status == ST_OK && load_words == 7'd48);
+  c_key_loaded_3584 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_done && load_busy && load_status == ST_OK && load_words == 7'd56);
+  c_key_loaded_4096 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_done && load_busy && load_status == ST_OK && load_words == 7'd64);
+
 endmodule
 
 bind sjp_ctxmgr sjp_ctxmgr_checker #(
@@ -189,6 +460,7 @@ bind sjp_ctxmgr sjp_ctxmgr_checker #(
     .cpl_status(cpl_status),
     .load_valid(load_valid),
     .load_ready(load_ready),
+    .load_ctx(load_ctx),
     .load_bank(load_bank),
     .load_addr(load_addr),
     .load_busy(load_busy),
@@ -199,9 +471,31 @@ bind sjp_ctxmgr sjp_ctxmgr_checker #(
     .job_ready(job_ready),
     .job_bank(job_bank),
     .job_src(job_src),
+    .job_words(job_words),
+    .job_class(job_class),
+    .job_ebits(job_ebits),
+    .job_e(job_e),
+    .job_done(job_done),
+    .ctx_running(ctx_running),
     .slot_state(slot_state),
     .slot_pinned(slot_pinned),
     .shadow(shadow),
+    .prod_valid(prod_valid),
+    .prod_ready(prod_ready),
+    .prod_done(prod_done),
     .job_prg_valid(job_prg_valid),
-    .job_prg_ready(job_prg_ready)
+    .job_prg_ready(job_prg_ready),
+    .abort_valid(abort_valid),
+    .entry_valid(entry_valid),
+    .entry_wait(entry_wait),
+    .entry_done(entry_done),
+    .entry_abort(entry_abort),
+    .entry_is_job(entry_is_job),
+    .entry_is_load(entry_is_load),
+    .entry_is_commit(entry_is_commit),
+    .load_abort(load_abort),
+    .job_abort(job_abort),
+    .load_done(load_done),
+    .load_status(load_status),
+    .load_words(load_words)
 );

@@ -60,7 +60,9 @@ module sjp_host_checker #(
   ))
   else $error("command push dropped or changed");
 
-  // a push is refused only when 16 commands are outstanding
+  // A push is refused only when 16 commands are outstanding. The count is the
+  // one of the decision cycle, so a completion posted in that same cycle does
+  // not turn the refusal into an error.
   assert property (@(posedge clk) disable iff (!rst_n)
       host_outstanding <= QUEUE_DEPTH && host_cpl_count <= QUEUE_DEPTH)
   else $error("outstanding or completion count above 16");
@@ -68,12 +70,27 @@ module sjp_host_checker #(
   else $error("push offered with 16 outstanding");
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       s_axil_bvalid
-  ) && s_axil_bresp == 2'b10 |-> host_outstanding == QUEUE_DEPTH)
+  ) && s_axil_bresp == 2'b10 |-> $past(
+      host_outstanding
+  ) == QUEUE_DEPTH)
   else $error("SLVERR with fewer than 16 outstanding");
 
   // abort is a single-cycle pulse
   assert property (@(posedge clk) disable iff (!rst_n) abort_valid |=> !abort_valid)
   else $error("abort longer than one cycle");
+
+  // Cover points
+  c_queue_full_push :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && s_axil_bresp == 2'b10);
+  c_cpl_queue_full_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready && host_cpl_count == QUEUE_DEPTH);
+  c_reset_mid_traffic :
+  cover property (@(posedge clk) rst_n && host_outstanding != 0 ##1 !rst_n);
+  c_access_after_reset :
+  cover property (@(posedge clk) $rose(rst_n) && (s_axil_awvalid || s_axil_arvalid));
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
 
 endmodule
 

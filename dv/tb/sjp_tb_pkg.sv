@@ -361,7 +361,15 @@ package sjp_tb_pkg;
       int beats;
       int done;
       bit error;
+      longint unsigned ready_at;
     } burst_t;
+
+    typedef struct {
+      logic [31:0] addr;
+      logic [7:0] strobe;
+      realtime presented;
+      realtime accepted;
+    } beat_record_t;
 
     typedef struct {
       logic [31:0] low;
@@ -376,6 +384,10 @@ package sjp_tb_pkg;
     logic [63:0] wdata_queue[$];
     logic [7:0] wstrb_queue[$];
     bit wlast_queue[$];
+    realtime wtime_queue[$];
+    realtime wshow_queue[$];
+    realtime w_shown_at;
+    bit w_shown;
     int b_pending[$];
     int b_delay;
     bit r_active;
@@ -389,6 +401,23 @@ package sjp_tb_pkg;
     int bursts_written = 0;
     int beats_read = 0;
     int beats_written = 0;
+
+    // slow memory knobs; a negative percentage falls back to ready_percent
+    int ar_ready_percent = -1;
+    int w_ready_percent = -1;
+    int read_latency = 0;
+    int ar_gap = 0;
+    longint unsigned cycles = 0;
+    longint unsigned ar_open_at = 0;
+
+    // address windows watched by directed tests
+    logic [31:0] read_watch_low = 32'hffff_ffff;
+    logic [31:0] read_watch_high = 0;
+    int read_watch_beats = 0;
+    logic [31:0] write_watch_low = 32'hffff_ffff;
+    logic [31:0] write_watch_high = 0;
+    int write_watch_data_beats = 0;
+    beat_record_t write_watch_log[$];
 
     function new(virtual sjp_axi_if vif);
       this.vif = vif;
@@ -435,6 +464,29 @@ package sjp_tb_pkg;
       error_ranges.delete();
     endfunction
 
+    function void watch_reads(logic [31:0] low, int words);
+      read_watch_low   = low;
+      read_watch_high  = low + 8 * words - 1;
+      read_watch_beats = 0;
+    endfunction
+
+    function void watch_writes(logic [31:0] low, int words);
+      write_watch_low = low;
+      write_watch_high = low + 8 * words - 1;
+      write_watch_data_beats = 0;
+      write_watch_log.delete();
+    endfunction
+
+    function void restore_speed();
+      ready_percent = 70;
+      valid_percent = 75;
+      b_delay_max = 4;
+      ar_ready_percent = -1;
+      w_ready_percent = -1;
+      read_latency = 0;
+      ar_gap = 0;
+    endfunction
+
     function bit hits_error(logic [31:0] addr, bit is_write);
       foreach (error_ranges[i]) begin
         if (addr >= error_ranges[i].low && addr <= error_ranges[i].high &&
@@ -462,6 +514,9 @@ package sjp_tb_pkg;
       wdata_queue.delete();
       wstrb_queue.delete();
       wlast_queue.delete();
+      wtime_queue.delete();
+      wshow_queue.delete();
+      w_shown = 0;
       b_pending.delete();
       b_delay = 0;
       r_active = 0;
@@ -495,11 +550,22 @@ package sjp_tb_pkg;
         logic [7:0] strobe = wstrb_queue.pop_front();
         logic [63:0] data = wdata_queue.pop_front();
         bit last = wlast_queue.pop_front();
+        realtime accepted = wtime_queue.pop_front();
+        realtime presented = wshow_queue.pop_front();
         for (int b = 0; b < 8; b++) if (strobe[b]) new_value[8*b+:8] = data[8*b+:8];
         if (strobe != 8'hff) begin
           zero_strobe_beats++;
           if (strobe != 8'h00)
             tb_error($sformatf("write at 0x%08x with partial strobe 0x%02x", addr, strobe));
+        end
+        if (addr >= write_watch_low && addr <= write_watch_high) begin
+          beat_record_t record;
+          record.addr = addr;
+          record.strobe = strobe;
+          record.accepted = accepted;
+          record.presented = presented;
+          write_watch_log.push_back(record);
+          if (strobe != 0) write_watch_data_beats++;
         end
         if (hits_error(addr, 1)) write_queue[0].error = 1;
         else write_word(addr, new_value);
@@ -527,6 +593,7 @@ package sjp_tb_pkg;
       reset_state();
       forever begin
         @(negedge vif.clk);
+        cycles++;
         if (!vif.rst_n) begin
           drive_idle();
           reset_state();
@@ -535,10 +602,13 @@ package sjp_tb_pkg;
         end
 
         vif.awready = chance(ready_percent);
-        vif.wready  = chance(ready_percent);
-        vif.arready = chance(ready_percent);
+        vif.wready = chance((w_ready_percent >= 0) ? w_ready_percent : ready_percent);
+        vif.arready = chance((ar_ready_percent >= 0) ? ar_ready_percent : ready_percent) &&
+            cycles >= ar_open_at;
 
-        if (!r_active && read_queue.size() > 0 && chance(valid_percent)) begin
+        if (!r_active && read_queue.size() > 0 && read_queue[0].ready_at <= cycles && chance(
+                valid_percent
+            )) begin
           logic [31:0] addr = read_queue[0].addr + 8 * read_queue[0].done;
           r_active   = 1;
           vif.rvalid = 1;
@@ -567,31 +637,42 @@ package sjp_tb_pkg;
           burst_t burst;
           check_burst("AW", vif.awaddr, vif.awlen, vif.awsize, vif.awburst, vif.awcache,
                       vif.awprot);
-          burst.addr  = vif.awaddr;
+          burst.addr = vif.awaddr;
           burst.beats = int'(vif.awlen) + 1;
-          burst.done  = 0;
+          burst.done = 0;
           burst.error = 0;
+          burst.ready_at = 0;
           write_queue.push_back(burst);
           if (debug) $display("[%0t] mem AW 0x%08x len %0d", $time, burst.addr, burst.beats);
           writes_open++;
           bursts_written++;
           if (writes_open > 4) tb_error($sformatf("%0d write bursts outstanding", writes_open));
         end
+        // a beat must stay unchanged from its first WVALID cycle to its handshake
+        if (vif.wvalid && !w_shown) begin
+          w_shown = 1;
+          w_shown_at = $realtime;
+        end
         if (vif.wvalid && vif.wready) begin
           beats_written++;
+          wshow_queue.push_back(w_shown_at);
+          w_shown = 0;
           wdata_queue.push_back(vif.wdata);
           wstrb_queue.push_back(vif.wstrb);
           wlast_queue.push_back(vif.wlast);
+          wtime_queue.push_back($realtime);
         end
         retire_writes();
         if (vif.arvalid && vif.arready) begin
           burst_t burst;
           check_burst("AR", vif.araddr, vif.arlen, vif.arsize, vif.arburst, vif.arcache,
                       vif.arprot);
-          burst.addr  = vif.araddr;
+          burst.addr = vif.araddr;
           burst.beats = int'(vif.arlen) + 1;
-          burst.done  = 0;
+          burst.done = 0;
           burst.error = 0;
+          burst.ready_at = cycles + longint'(read_latency);
+          ar_open_at = cycles + longint'(ar_gap) + 1;
           read_queue.push_back(burst);
           if (debug) $display("[%0t] mem AR 0x%08x len %0d", $time, burst.addr, burst.beats);
           reads_open++;
@@ -599,7 +680,9 @@ package sjp_tb_pkg;
           if (reads_open > 4) tb_error($sformatf("%0d read bursts outstanding", reads_open));
         end
         if (vif.rvalid && vif.rready) begin
+          logic [31:0] beat_addr = read_queue[0].addr + 8 * read_queue[0].done;
           beats_read++;
+          if (beat_addr >= read_watch_low && beat_addr <= read_watch_high) read_watch_beats++;
           r_active = 0;
           read_queue[0].done++;
           if (read_queue[0].done == read_queue[0].beats) begin
@@ -625,6 +708,7 @@ package sjp_tb_pkg;
     logic [31:0] shadow_op;
     logic [31:0] shadow_src;
     logic [31:0] shadow_dst;
+    realtime last_accept_time;
 
     function new(virtual sjp_axil_if vif);
       this.vif = vif;
@@ -674,6 +758,7 @@ package sjp_tb_pkg;
         end
         address_fire = vif.awvalid && vif.awready;
         data_fire = vif.wvalid && vif.wready;
+        if (address_fire || data_fire) last_accept_time = $realtime;
         @(negedge vif.clk);
         if (address_fire) begin
           address_done = 1;
@@ -929,6 +1014,11 @@ package sjp_tb_pkg;
         tb_error(
             $sformatf(
             "%s: status %s but the destination was written", cmd.describe(), status_name(status)));
+    endfunction
+
+    function int finish_index(sjp_cmd cmd);
+      foreach (finished[i]) if (finished[i] == cmd) return i;
+      return -1;
     endfunction
 
     function void report_left();
@@ -1190,6 +1280,29 @@ package sjp_tb_pkg;
           end
         end
       end
+    endtask
+
+    // Pops completions until the given command has completed
+    task drain_until(sjp_cmd cmd, int max_cycles, string what);
+      int waited = 0;
+      while (cmd.observed_status < 0 && sb.outstanding > 0) begin
+        logic [31:0] word;
+        host.read(REG_CPL_DATA, word);
+        if (word[31]) begin
+          host.write_ok(REG_CPL_POP, $urandom);
+          sb.completion(word);
+        end else begin
+          repeat (20) @(negedge host.vif.clk);
+          waited += 24;
+          if (waited > max_cycles) begin
+            tb_error($sformatf(
+                     "%s: %s not complete after %0d cycles", what, cmd.describe(), max_cycles));
+            return;
+          end
+        end
+      end
+      if (cmd.observed_status < 0)
+        tb_error($sformatf("%s: %s never completed", what, cmd.describe()));
     endtask
 
     task wait_ready(int max_cycles);

@@ -87,6 +87,38 @@ module tb_sjp_top;
       .m_axi_rready  (mem_if.rready)
   );
 
+  // Backdoor layout of the key store and the constant RAMs
+  localparam int KS_BANK_WORDS = 6 * (MAX_BITS / 64);
+  localparam int CLASSES = MAX_BITS / (32 * LANES);
+  localparam int ROWS = CLASSES + 1;
+  localparam int K_MAX = LANES * CLASSES + 1;
+  localparam int CRAM_BANK = 2 * CLASSES * K_MAX + 2 * (CLASSES + 1) * ROWS + CLASSES * 5 * ROWS;
+  localparam int CRAM_BANK_WORDS = 16 * ROWS;
+
+  int cram_probe_bank = -1;
+  int cram_nonzero[LANES];
+
+  function automatic int keystore_nonzero_words(int bank);
+    int count = 0;
+    for (int w = 0; w < KS_BANK_WORDS; w++)
+    if (dut.u_keystore.u_ram.g_model.ram_array[bank*KS_BANK_WORDS+w] !== '0) count++;
+    return count;
+  endfunction
+
+  // Each lane counts the non-zero words of the probed bank once per cycle
+  for (genvar l = 0; l < LANES; l++) begin : g_cram_probe
+    always @(negedge clk) begin
+      if (cram_probe_bank >= 0) begin
+        int count = 0;
+        for (int w = 0; w < CRAM_BANK_WORDS; w++)
+        if (dut.u_lane_array.g_lane[l].u_lane.u_cram.g_model.ram_array[
+                  CRAM_BANK + cram_probe_bank * CRAM_BANK_WORDS + w] !== '0)
+          count++;
+        cram_nonzero[l] = count;
+      end
+    end
+  end
+
   sjp_env env;
   int passed = 0;
   int failed = 0;
@@ -146,6 +178,7 @@ module tb_sjp_top;
   endtask
 
   `include "tests/sjp_tests.svh"
+  `include "tests/sjp_perf_tests.svh"
 
   task automatic run_test(string name);
     int errors_before = error_count;
@@ -153,6 +186,7 @@ module tb_sjp_top;
     test_start   = cycle;
     $display("[%0t] ---- %s", $time, name);
     env.mem.clear_errors();
+    env.mem.restore_speed();
     if (debug) $display("[%0t] reset", $time);
     apply_reset();
     if (debug) $display("[%0t] reset done", $time);
@@ -175,6 +209,16 @@ module tb_sjp_top;
       "abort_load": test_abort_load();
       "reset_mid_traffic": test_reset_mid_traffic();
       "random": test_random();
+      "perf_product_2048": test_perf_product_2048();
+      "perf_half_rate": test_perf_half_rate();
+      "perf_key_setup_loaded": test_perf_key_setup_loaded();
+      "load_commit_order": test_load_commit_order();
+      "load_waits_own_slot": test_load_waits_own_slot();
+      "no_active_two_loads": test_no_active_two_loads();
+      "abort_load_slow_memory": test_abort_load_slow_memory();
+      "abort_after_swap": test_abort_after_swap();
+      "reset_during_job": test_reset_during_job();
+      "abort_writeback": test_abort_writeback();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     env.sb.report_left();
@@ -212,7 +256,14 @@ module tb_sjp_top;
         "abort_running",
         "abort_load",
         "reset_mid_traffic",
-        "random"
+        "random",
+        "load_commit_order",
+        "load_waits_own_slot",
+        "no_active_two_loads",
+        "abort_load_slow_memory",
+        "abort_after_swap",
+        "reset_during_job",
+        "abort_writeback"
     };
     int seed = 1;
     longint unsigned limit;

@@ -468,7 +468,17 @@ module sjp_ctxmgr (
       load_abort_next = 1'b0;
       entry_phase_next[load_entry*2+:2] = PHASE_DONE;
       entry_status_next[load_entry*3+:3] = load_status;
-      if (load_status == ST_OK) begin
+      if (load_abort) begin
+        // An abort that reached us before the done wins. Key setup may have
+        // finished the load before it saw the abort, so a good key is
+        // zeroized here instead.
+        entry_status_next[load_entry*3+:3] = ST_ABORTED;
+        if (load_status == ST_OK) begin
+          zero_request_next[load_bank] = 1'b1;
+        end else begin
+          slot_state_next[load_bank*3+:3] = BANK_EMPTY;
+        end
+      end else if (load_status == ST_OK) begin
         slot_state_next[load_bank*3+:3] = BANK_READY;
         bank_words_next[load_bank*WORDS_W+:WORDS_W] = load_words;
         bank_class_next[load_bank*CLASS_W+:CLASS_W] = load_class;

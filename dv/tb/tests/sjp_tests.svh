@@ -818,3 +818,475 @@ task automatic test_reset_mid_traffic();
   env.push_expect_ok(env.make_job(0, key.sig[0], 16));
   env.drain(DRAIN_LONG);
 endtask
+
+// Largest key of the build with e all ones, so its jobs run long
+function automatic sjp_key long_key();
+  sjp_key key = env.keys[env.keys.size()-1].copy("largest N, e all ones");
+  key.e = '1;
+  key.ebits = 64;
+  return key;
+endfunction
+
+function automatic sjp_key key_with_e(int bits, logic [63:0] e);
+  sjp_key key = env.key_of(bits).copy($sformatf("%0d bits, e = %0d", bits, e));
+  key.e = e;
+  key.ebits = sjp_key::bit_length(e);
+  return key;
+endfunction
+
+task automatic wait_bank(int c, logic [8:0] expected, int max_cycles, string what);
+  logic [31:0] value;
+  int waited = 0;
+  forever begin
+    env.host.read(REG_BANK_STATE + 12'(4 * c), value);
+    if (value[8:0] == expected) break;
+    wait_cycles(20);
+    waited += 24;
+    if (waited > max_cycles) begin
+      tb_error($sformatf(
+               "%s: BANK[%0d] reads 0x%03x, expected 0x%03x within %0d cycles",
+               what,
+               c,
+               value[8:0],
+               expected,
+               max_cycles
+               ));
+      break;
+    end
+  end
+endtask
+
+task automatic expect_no_completion(string what);
+  logic [31:0] status;
+  env.host.read(REG_STATUS, status);
+  if (status[20:16] != 0)
+    tb_error($sformatf("%s: %0d completions already queued", what, status[20:16]));
+endtask
+
+// Commits queued behind a running job, as in the Command order example
+task automatic test_load_commit_order();
+  sjp_key k0 = long_key();
+  sjp_key k1 = env.key_of(1024);
+  sjp_key k2 = key_with_e(1536, 17);
+  int c = 0;
+  sjp_cmd j1;
+  sjp_cmd j2;
+  sjp_cmd j3;
+  sjp_cmd j4;
+  sjp_cmd commits[2];
+  env.wait_ready(READY_LIMIT);
+  env.load_and_commit(c, k0);
+  env.drain(DRAIN_LONG, "K0");
+
+  j1 = env.make_job(c, random_big(k0.bits - 1), k0.words());
+  env.push_expect_ok(j1);
+  wait_cycles(2000);
+
+  j2 = env.make_job(c, random_big(k0.bits - 1), k0.words());
+  env.push_expect_ok(j2);
+  env.push_expect_ok(env.make_load(c, k1));
+  commits[0] = env.make_commit(c);
+  env.push_expect_ok(commits[0]);
+  j3 = env.make_job(c, k1.sig[0], k1.words());
+  env.push_expect_ok(j3);
+  env.push_expect_ok(env.make_load(c, k2));
+  commits[1] = env.make_commit(c);
+  env.push_expect_ok(commits[1]);
+  j4 = env.make_job(c, big_mod(wide_t'(random_big(1536)), k2.n), k2.words());
+  env.push_expect_ok(j4);
+  expect_no_completion("J1 still running when the queue was pushed");
+
+  env.drain(DRAIN_LONG, "load_commit_order");
+  foreach (commits[i])
+    if (commits[i].observed_status != ST_OK)
+      tb_error($sformatf("commit %0d completed %s", i, status_name(commits[i].observed_status)));
+  if (j3.observed_status == ST_OK && env.mem.read_big(j3.dst, k1.words()) != k1.em[0])
+    tb_error("J3 did not run on K1");
+  if (j2.observed_status != ST_OK || j4.observed_status != ST_OK)
+    tb_error("J2 or J4 did not complete OK");
+  env.check_bank(c, 50_000, "after both commits");
+endtask
+
+// A load waiting for its own pinned slot holds back no other context
+task automatic test_load_waits_own_slot();
+  sjp_key k0 = long_key();
+  sjp_key staged = env.key_of(1024);
+  sjp_key waiting_key = key_with_e(1024, 3);
+  sjp_key other_key = key_with_e(1024, 5);
+  int c = 0;
+  int other = 1;
+  sjp_cmd long_job;
+  sjp_cmd other_job;
+  sjp_cmd check_job;
+  env.wait_ready(READY_LIMIT);
+  env.load_and_commit(c, k0);
+  env.drain(DRAIN_LONG, "K0");
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h030, "K0 ACTIVE in slot 1");
+
+  long_job = env.make_job(c, random_big(k0.bits - 1), k0.words());
+  env.push_expect_ok(long_job);
+  wait_cycles(1000);
+  env.load_and_commit(c, staged);
+  wait_bank(c, 9'h143, 400_000, "swap while the long job holds slot 1");
+
+  // slot 1 is RETIRED and pinned, so this load must wait
+  env.push_expect_ok(env.make_load(c, waiting_key));
+  wait_cycles(500);
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h143, "second load waits for its RETIRED slot");
+
+  env.push_expect_ok(env.make_load(other, other_key));
+  env.push_expect_ok(env.make_commit(other));
+  other_job = env.make_job(other, other_key.sig[1], other_key.words());
+  env.push_expect_ok(other_job);
+  env.drain_until(other_job, DRAIN_LONG, "context 1 behind a waiting load");
+  if (long_job.observed_status >= 0)
+    tb_error("context 0's long job completed before context 1's job");
+  else
+    env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h143,
+                  "slot 1 still RETIRED with the job running");
+
+  env.drain(DRAIN_LONG, "load_waits_own_slot");
+  if (env.sb.finish_index(other_job) > env.sb.finish_index(long_job))
+    tb_error($sformatf(
+             "context 1's job completed at position %0d, after context 0's long job at %0d",
+             env.sb.finish_index(
+                 other_job
+             ),
+             env.sb.finish_index(
+                 long_job
+             )
+             ));
+  env.check_bank(c, 50_000, "waiting load staged after the pin was released");
+  env.check_bank(other, 1000, "context 1");
+
+  check_job = env.make_job(c, staged.sig[0], staged.words());
+  env.push_expect_ok(check_job);
+  env.push_expect_ok(env.make_commit(c));
+  env.push_expect_ok(env.make_job(c, 7, waiting_key.words()));
+  env.drain(DRAIN_LONG, "after the waiting load");
+  env.check_bank(c, 50_000, "final");
+endtask
+
+// Two loads into an empty context, then commits with and without a READY slot
+task automatic test_no_active_two_loads();
+  sjp_key k1 = env.key_of(1536);
+  sjp_key k2 = key_with_e(1024, 17);
+  int c = 2 % CONTEXTS;
+  int next = 3 % CONTEXTS;
+  sjp_cmd job;
+  sjp_cmd commit;
+  env.wait_ready(READY_LIMIT);
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h100, "both slots EMPTY after reset");
+
+  env.push_expect_ok(env.make_load(c, k1));
+  env.drain(DRAIN_LONG, "K1");
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h120, "K1 READY in slot 1");
+  env.push_expect_ok(env.make_load(c, k2));
+  env.drain(DRAIN_LONG, "K2");
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h120, "K2 READY in slot 1");
+  env.push_expect_ok(env.make_commit(c));
+  env.drain(DRAIN_SHORT, "commit");
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h030, "K2 ACTIVE in slot 1");
+
+  job = env.make_job(c, k2.sig[0], k2.words());
+  env.push_expect_ok(job);
+  env.drain(DRAIN_LONG, "job on K2");
+  if (job.observed_status == ST_OK && env.mem.read_big(
+          job.dst, k2.words()
+      ) != env.model.modexp(
+          k2.sig[0], 17, k2.n
+      ))
+    tb_error("job after two loads did not use K2");
+
+  commit = env.make_commit(c);
+  env.push_expect_ok(commit);
+  env.drain(DRAIN_SHORT, "commit without a load");
+  if (commit.observed_status != ST_KEY_INVALID)
+    tb_error($sformatf("second commit completed %s", status_name(commit.observed_status)));
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h030, "failed commit changes nothing");
+  env.push_expect_ok(env.make_job(c, big_mod(wide_t'(random_big(1024)), k2.n), k2.words()));
+  env.drain(DRAIN_LONG, "job after the failed commit");
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h030, "K2 still ACTIVE");
+
+  // the same sequence pushed back to back on another context
+  if (next != c) begin
+    env.push_expect_ok(env.make_load(next, k1));
+    env.push_expect_ok(env.make_load(next, k2));
+    env.push_expect_ok(env.make_commit(next));
+    env.push_expect_ok(env.make_job(next, k2.sig[1], k2.words()));
+    env.push_expect_ok(env.make_commit(next));
+    env.push_expect_ok(env.make_job(next, 2, k2.words()));
+    env.drain(DRAIN_LONG, "back to back");
+    env.check_reg(REG_BANK_STATE + 12'(4 * next), 32'h030, "back to back: K2 ACTIVE");
+  end
+endtask
+
+// Backdoor counts of the non-zero words of one bank
+task automatic probe_bank(int bank, output int keystore_words, output int cram_words,
+                          output int cram_lanes);
+  keystore_words = keystore_nonzero_words(bank);
+  foreach (cram_nonzero[l]) cram_nonzero[l] = -1;
+  cram_probe_bank = bank;
+  wait_cycles(3);
+  cram_probe_bank = -1;
+  wait_cycles(1);
+  cram_words = 0;
+  cram_lanes = 0;
+  foreach (cram_nonzero[l]) begin
+    if (cram_nonzero[l] != 0) begin
+      cram_lanes++;
+      cram_words += (cram_nonzero[l] < 0) ? 1 : cram_nonzero[l];
+    end
+  end
+endtask
+
+task automatic check_bank_zero(int bank, string what);
+  int keystore_words;
+  int cram_words;
+  int cram_lanes;
+  probe_bank(bank, keystore_words, cram_words, cram_lanes);
+  if (keystore_words != 0)
+    tb_error($sformatf("%s: key store bank %0d holds %0d non-zero words", what, bank, keystore_words
+             ));
+  if (cram_lanes != 0)
+    tb_error($sformatf(
+             "%s: constant RAM bank %0d holds %0d non-zero words in %0d lanes",
+             what,
+             bank,
+             cram_words,
+             cram_lanes
+             ));
+endtask
+
+// Abort while KEY_LOAD is still fetching its blob from slow memory
+task automatic test_abort_load_slow_memory();
+  sjp_key key = env.keys[env.keys.size()-1];
+  int c = 3 % CONTEXTS;
+  sjp_context_state saved;
+  sjp_cmd load;
+  sjp_cmd job;
+  int waited = 0;
+  env.wait_ready(READY_LIMIT);
+  saved = env.ctx_state[c].copy();
+
+  env.mem.read_latency = 150;
+  env.mem.valid_percent = 25;
+  env.mem.ar_ready_percent = 20;
+  env.mem.ar_gap = 60;
+  load = env.make_load(c, key);
+  env.mem.watch_reads(load.src, key.blob_words());
+  env.push_expect_ok(load);
+  while (env.mem.read_watch_beats < 3 && waited < 200_000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (env.mem.read_watch_beats < 3) tb_error("KEY_LOAD did not start fetching its blob");
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h110, "slot 1 LOADING while fetching");
+  env.host.write_ok(REG_ABORT, 32'(c));
+  if (env.mem.read_watch_beats >= key.blob_words())
+    tb_error("the whole blob was fetched before the abort was written");
+  $display("abort after %0d of %0d blob words", env.mem.read_watch_beats, key.blob_words());
+  load.status_mask = 8'(1 << ST_ABORTED);
+  env.ctx_state[c] = saved;
+
+  env.drain(DRAIN_LONG, "aborted load");
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h100, "slot EMPTY after the aborted load");
+  check_bank_zero(2 * c, "aborted load, slot 0");
+  check_bank_zero(2 * c + 1, "aborted load, slot 1");
+
+  env.mem.restore_speed();
+  env.load_and_commit(c, key);
+  job = env.make_job(c, key.sig[0], key.words());
+  env.push_expect_ok(job);
+  env.drain(DRAIN_LONG, "reload after the abort");
+  if (job.observed_status == ST_OK && env.mem.read_big(job.dst, key.words()) != key.em[0])
+    tb_error("job after the reload differs from the vector's EM");
+  env.check_bank(c, 50_000, "after the reload");
+
+  // the same probe must see the reloaded key, or the zero check proves nothing
+  begin
+    int keystore_words;
+    int cram_words;
+    int cram_lanes;
+    int active_bank = 2 * c + int'(!env.ctx_state[c].shadow_pointer);
+    probe_bank(active_bank, keystore_words, cram_words, cram_lanes);
+    $display("ACTIVE bank %0d: %0d key store words and %0d constant words in %0d lanes non-zero",
+             active_bank, keystore_words, cram_words, cram_lanes);
+    if (keystore_words == 0 || cram_lanes == 0)
+      tb_error("backdoor probe does not see the ACTIVE key, so the zero check is void");
+  end
+endtask
+
+// A commit that swapped behind a running job keeps OK through an abort
+task automatic test_abort_after_swap();
+  sjp_key k0 = long_key();
+  sjp_key k1 = env.key_of(1024);
+  int c = 1 % CONTEXTS;
+  sjp_cmd running;
+  sjp_cmd load;
+  sjp_cmd commit;
+  sjp_cmd waiting;
+  sjp_cmd after;
+  env.wait_ready(READY_LIMIT);
+  env.load_and_commit(c, k0);
+  env.drain(DRAIN_LONG, "K0");
+
+  running = env.make_job(c, random_big(k0.bits - 1), k0.words());
+  env.push_expect_ok(running);
+  wait_cycles(1000);
+  load = env.make_load(c, k1);
+  commit = env.make_commit(c);
+  waiting = env.make_job(c, k1.sig[1], k1.words());
+  env.push_expect_ok(load);
+  env.push_expect_ok(commit);
+  env.push_expect_ok(waiting);
+  wait_bank(c, 9'h143, 400_000, "commit swaps behind the running job");
+  expect_no_completion("long job still running at the abort");
+
+  env.host.write_ok(REG_ABORT, 32'(c));
+  running.status_mask = 8'(1 << ST_ABORTED);
+  running.check_result = 0;
+  waiting.status_mask = 8'(1 << ST_ABORTED);
+  waiting.check_result = 0;
+  after = env.make_job(c, k1.sig[0], k1.words());
+  env.push_expect_ok(after);
+  env.drain(DRAIN_LONG, "abort after swap");
+
+  if (load.observed_status != ST_OK || commit.observed_status != ST_OK)
+    tb_error($sformatf(
+             "load completed %s and commit %s, both took effect before the abort",
+             status_name(
+                 load.observed_status
+             ),
+             status_name(
+                 commit.observed_status
+             )
+             ));
+  if (after.observed_status == ST_OK && env.mem.read_big(after.dst, k1.words()) != k1.em[0])
+    tb_error("job after the abort did not use K1");
+  env.check_bank(c, 50_000, "old slot zeroized after the aborted job");
+endtask
+
+// Reset while jobs write results and a load fetches its blob
+task automatic test_reset_during_job();
+  sjp_key key = env.key_of(1024);
+  sjp_key big = env.keys[env.keys.size()-1];
+  int other = 1 % CONTEXTS;
+  int loader = 2 % CONTEXTS;
+  sjp_cmd load;
+  sjp_cmd jobs[$];
+  int waited = 0;
+  env.wait_ready(READY_LIMIT);
+  env.load_and_commit(0, key);
+  env.load_and_commit(other, key);
+  env.drain(DRAIN_LONG, "keys");
+
+  for (int i = 0; i < 3; i++) begin
+    env.push_expect_ok(env.make_job(0, big_mod(wide_t'(random_big(1024)), key.n), 16));
+    env.push_expect_ok(env.make_job(other, big_mod(wide_t'(random_big(1024)), key.n), 16));
+  end
+  load = env.make_load(loader, big);
+  env.mem.watch_reads(load.src, big.blob_words());
+  env.push_expect_ok(load);
+
+  // reset with the load under way and a write burst open
+  while (!(env.mem.read_watch_beats > 0 && env.mem.writes_open > 0) && waited < 1_000_000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (env.mem.read_watch_beats == 0 || env.mem.writes_open == 0)
+    tb_error($sformatf(
+             "no cycle with both a blob read and a write burst open (%0d blob beats)",
+             env.mem.read_watch_beats
+             ));
+  $display("reset with %0d writes open, %0d read bursts open, %0d of %0d blob words read",
+           env.mem.writes_open, env.mem.read_queue.size(), env.mem.read_watch_beats,
+           big.blob_words());
+  apply_reset();
+  read_first_cycle("reset during a job");
+  wait_cycles(100);
+  for (int c = 0; c < CONTEXTS; c++)
+    env.check_reg(REG_BANK_STATE + 12'(4 * c), 32'h100, $sformatf("BANK[%0d] after reset", c));
+  check_status_counts(0, 0, "after reset");
+  env.check_reg(REG_CPL_DATA, 0, "CPL_DATA after reset");
+
+  env.load_and_commit(0, key);
+  jobs.push_back(env.make_job(0, key.sig[0], key.words()));
+  env.push_expect_ok(jobs[0]);
+  env.wait_ready(READY_LIMIT);
+  env.load_and_commit(loader, big);
+  jobs.push_back(env.make_job(loader, big.sig[1], big.words()));
+  env.push_expect_ok(jobs[1]);
+  env.drain(DRAIN_LONG, "after reset");
+  if (jobs[0].observed_status != ST_OK || env.mem.read_big(jobs[0].dst, key.words()) != key.em[0])
+    tb_error("1,024-bit job after reset differs from the vector's EM");
+  if (jobs[1].observed_status != ST_OK || env.mem.read_big(jobs[1].dst, big.words()) != big.em[1])
+    tb_error("largest job after reset differs from the vector's EM");
+endtask
+
+// Abort while the job writes its result
+task automatic test_abort_writeback();
+  sjp_key key = key_with_e(env.keys[env.keys.size()-1].bits, 3);
+  int c = 2 % CONTEXTS;
+  sjp_cmd job;
+  sjp_cmd after;
+  realtime cut;
+  int late = 0;
+  int early = 0;
+  int blank = 0;
+  int waited = 0;
+  realtime first_late = 0;
+  logic [31:0] first_late_addr = 0;
+  env.wait_ready(READY_LIMIT);
+  env.load_and_commit(c, key);
+  env.drain(DRAIN_LONG, "key");
+
+  env.mem.w_ready_percent = 10;
+  job = env.make_job(c, random_big(key.bits - 1), key.words());
+  env.mem.watch_writes(job.dst, key.words());
+  env.push_expect_ok(job);
+  while (env.mem.write_watch_data_beats == 0 && waited < 2_000_000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (env.mem.write_watch_data_beats == 0) tb_error("the job never wrote its result");
+  env.host.write_ok(REG_ABORT, 32'(c));
+  cut = env.host.last_accept_time;
+  job.status_mask = 8'(1 << ST_ABORTED);
+  job.check_result = 0;
+  job.check_untouched = 0;
+  after = env.make_job(c, key.sig[0], key.words());
+  env.push_expect_ok(after);
+  env.drain(DRAIN_LONG, "abort during writeback");
+
+  foreach (env.mem.write_watch_log[i]) begin
+    if (env.mem.write_watch_log[i].strobe == 0) blank++;
+    // the specification allows 8 cycles (10 ns each here) for the abort to
+    // reach the write channel
+    else if (env.mem.write_watch_log[i].presented > cut + 80) begin
+      if (late == 0) begin
+        first_late = env.mem.write_watch_log[i].presented;
+        first_late_addr = env.mem.write_watch_log[i].addr;
+      end
+      late++;
+    end else early++;
+  end
+  $display(
+      "writeback: %0d beats presented before the abort, %0d with strobe 0, %0d data beats after it",
+      early, blank, late);
+  if (late > 0)
+    tb_error($sformatf(
+             "%0d result beats with a non-zero strobe first presented more than 8 cycles after the abort was accepted, the first (word %0d) %0.0f ns later",
+             late,
+             (first_late_addr - job.dst) / 8,
+             first_late - cut
+             ));
+  if (early >= key.words()) tb_error("the whole result was written before the abort");
+  if (after.observed_status == ST_OK && env.mem.read_big(
+          after.dst, key.words()
+      ) != env.model.modexp(
+          key.sig[0], 3, key.n
+      ))
+    tb_error("job after the abort differs from the model");
+  env.mem.restore_speed();
+endtask

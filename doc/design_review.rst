@@ -1,0 +1,136 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it and got only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. A second review of the
+plan added cases 14 to 17. The table keeps each failing case, its
+severity, the fix and the test or run that covers it. "Not yet covered"
+means the covering test does not exist in this release, and the case is in
+the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 26 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Garner used the unreduced ``a_q`` in ``h`` but the reduced one in
+       ``m = a_q + h·q``, so every private result failed its verify.
+     - data corruption
+     - One value of ``a_q`` is used in both places. It is reverse-converted
+       exactly, and ``m < 2N`` is reduced at the end.
+     - not yet covered (RSA_PRIVATE is not built)
+   * - 2
+     - Lane outputs are pseudo-residues, so ``N·N^-1`` came out as
+       ``M_i + 1`` and every key failed its check.
+     - data corruption
+     - Every equality test makes both sides canonical first.
+     - tests ``lane_*`` (check unit with values below ``c``) and ``keys_*``
+       (bank check)
+   * - 3
+     - Key setup was capped at 3/8 of the lanes but never guaranteed a
+       share, so under load from 15 contexts it took 48,000 to 175,000
+       cycles.
+     - missed target
+     - A service slot with a credit that guarantees 3/8 of the issue cycles
+       plus every idle cycle.
+     - test ``top_large_perf_key_setup_loaded``, with a public 2,048-bit key
+       because private keys are not built yet
+   * - 4
+     - A top-class extension kept every accumulator busy, so two slots gave
+       no overlap.
+     - infeasible
+     - Every slot has its own ``A+2`` accumulators and source registers.
+     - test ``seq_large``, two top-class products interleaved
+   * - 5
+     - ``e`` had no length limit, which broke the CRT budget and the key
+       store.
+     - missed target
+     - ``e`` is at most 64 bits, longer is KEY_INVALID.
+     - tests ``top_*_key_invalid`` (``ebits`` = 65) and ``top_*_exponents``
+       (e = 1 and e all ones)
+   * - 6
+     - An abort reported ABORTED for a KEY_COMMIT that had already swapped.
+     - data corruption
+     - A command that has taken effect keeps its status.
+     - tests ``top_*_abort_after_swap`` and ``ctxmgr_*``
+   * - 7
+     - A READY slot could only leave READY by a commit, so a second load
+       waited forever and filled the shared queue.
+     - hang
+     - A load into a READY slot replaces it, and a failed or aborted load
+       zeroizes its slot.
+     - tests ``ctxmgr_*``, ``top_*_no_active_two_loads`` and ``keys_*``
+       (bus error during a load, then a reload)
+   * - 8
+     - A KEY_LOAD waiting for key setup held back the jobs behind it.
+     - starvation
+     - Loads leave the per-context job order.
+     - tests ``ctxmgr_*`` and ``top_*_perf_half_rate``
+   * - 9
+     - Without a write-after-write rule a zeroize could run before an
+       aborted load's late constant writes landed.
+     - key leak
+     - Zeroization of a slot starts only after the load's work has drained.
+     - tests ``top_*_abort_load_slow_memory`` (every word of the slot read
+       back as zero) and ``keys_*``
+   * - 10
+     - Responses in flight across a reset were taken as new data.
+     - data corruption
+     - The block's reset is the ARESETn of both AXI interfaces, and the
+       specification says the interconnect is reset with it.
+     - tests ``top_*_reset_mid_traffic`` and ``top_*_reset_during_job``
+   * - 11
+     - The constant RAM and converter table sizes were short, and the large
+       macro's access time took most of the cycle.
+     - minor
+     - Constant RAM 4,096 deep, converter table sized to fit, macro
+       outputs registered.
+     - ``make synth-unit TOP=sjp_lane`` (macro output paths meet 96 MHz);
+       the whole block is not synthesized yet
+   * - 12
+     - ``x·y`` needs two reads of one working RAM, and setup writes into
+       the one-port constant RAM collide with reads.
+     - minor
+     - Two read ports on the working RAM, constant writes as service
+       operations of their own.
+     - tests ``lane_*`` and ``seq_*``
+   * - 13
+     - The sum of two products that forms ``c·M mod p`` exceeds the
+       ``(k+2)p`` bound.
+     - minor
+     - The specification states a wider bound for such steps.
+     - not yet covered (RSA_PRIVATE is not built)
+   * - 14
+     - A second KEY_LOAD overwrote a key staged for a commit that had not
+       yet run, so later jobs signed with the wrong key.
+     - data corruption
+     - A load starts only after every earlier commit of its context has
+       swapped or failed.
+     - test ``top_*_load_commit_order``
+   * - 15
+     - A load waiting for its own retired slot held key setup, so loads of
+       other contexts waited for a long job.
+     - starvation
+     - Key setup takes the oldest load able to start. A waiting load does
+       not occupy it.
+     - test ``top_*_load_waits_own_slot``
+   * - 16
+     - On a context with no ACTIVE slot, two loads could fill both slots,
+       and a commit could pick the older key.
+     - data corruption
+     - One shadow pointer per context, changed only by a successful commit.
+     - test ``top_*_no_active_two_loads``
+   * - 17
+     - An aborted load's AXI reads returned after its slot was zeroized and
+       left key words in an EMPTY slot.
+     - key leak
+     - On abort the load's key store writes stop at once, returning data
+       is dropped, and zeroization waits for every outstanding read.
+     - test ``top_*_abort_load_slow_memory`` and the key setup checker (no
+       key store write after an abort)

@@ -1,0 +1,50 @@
+# Context manager at CONTEXTS=2, LANES=8, MAX_BITS=2048
+[tasks]
+banks
+states
+order
+progress
+arb
+
+# PDR does not close on the 16-entry command queue within the time budget, so
+# the queue and bank tasks are bounded. Only the lane arbiter is proved.
+[options]
+banks: mode bmc
+banks: depth 12
+states: mode bmc
+states: depth 12
+order: mode bmc
+order: depth 12
+progress: mode bmc
+progress: depth 30
+arb: mode prove
+
+[engines]
+banks: abc bmc3
+states: abc bmc3
+order: abc bmc3
+progress: abc bmc3
+arb: abc pdr
+
+[script]
+banks: read_slang -D FORMAL_BANKS -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
+states: read_slang -D FORMAL_STATES -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
+order: read_slang -D FORMAL_ORDER -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
+progress: read_slang -D FORMAL_PROGRESS -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
+arb: read_slang -D FORMAL_ARB -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
+prep -top sjp_ctxmgr_formal
+# Out-of-range padding of variable part-selects becomes a free value, because
+# the AIGER backend takes no x bits.
+flatten
+opt -fast
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+dv/formal/sjp_ctxmgr_formal.sv
+rtl/ctx/sjp_ctxmgr.v
+rtl/ctx/sjp_ctx_queue.v
+rtl/ctx/sjp_ctx_lane_arb.v
+rtl/include/sjp_params.vh
+rtl/include/sjp_defs.vh

@@ -1,0 +1,126 @@
+# Serenje-PKA
+
+Serenje-PKA is an RNS modular-exponentiation engine for RSA moduli of 1,024
+to 4,096 bits. Residues live in carry-free 32-bit lanes, Montgomery products
+use two base extensions with a redundant modulus, and every key context has
+an active and a shadow constant bank, so one context's key can be replaced
+while the others keep working. It is written in Verilog-2005 for one 96 MHz
+clock on IHP SG13G2.
+
+```
+ AXI4-Lite ─► host port ─► context manager ─┬─► exponentiation controller
+   (regs, queues, irq)                       ├─► key setup ─► key store
+                                             │
+              job slot 0, job slot 1 ◄───────┘    service slot ◄─ key setup
+                         └──────► sequencer ◄────────┘
+                                     │ one lane operation per cycle
+                      ┌──────────────┴───────────────┐
+  forward converter ─►│ lane array: L lanes, tree,   │─► reverse converter
+          ▲           │ check units                  │         │
+          └───────────┴──────── AXI4 master (64-bit) ◄─────────┘
+```
+
+## Features
+
+- Builds: large (32 lanes, 16 contexts, up to 4,096 bits) and small
+  (8 lanes, 4 contexts, up to 2,048 bits) from one parameterized RTL.
+- Host port: 32-bit AXI4-Lite registers, 16 outstanding tagged commands,
+  a 16-entry completion queue, one level interrupt.
+- 64-bit AXI4 master with INCR bursts of up to 16 beats that never cross
+  4 KB.
+- Key contexts with two bank slots each, a shadow pointer, pins, commit at
+  job boundaries, zeroization of retired banks, and per-context abort.
+- KEY_LOAD of a public key of any size of the build: field checks, residue
+  conversion, Fermat inverses and every key constant computed on the lanes,
+  and the bank check, run in the sequencer's service slot beside other
+  contexts' jobs.
+- RSA_PUBLIC at every size of the build, with a fixed Montgomery ladder
+  over the length of e (at most 64 bits), and final reduction into
+  `[0, N)`.
+- Channel tables built on chip after every reset, in the lanes.
+
+The specification is `doc/interface.rst`, the design is described in
+`doc/architecture.rst`, and `doc/design_review.rst` keeps the design review.
+Software uses `sw/sjp_regs.h` and `sw/sjp_moduli.h`.
+
+## Running
+
+```
+make lint      # Verilator -Wall and slang, both builds
+make elab      # Yosys: no latch, loop, undriven or multiply driven net
+make test      # every self-checking test, both builds
+make formal    # SymbiYosys on the context manager
+make coverage  # line, branch and cover-point coverage of the tests
+make mutants   # the deliberate faults of dv/mutants.tsv against their tests
+make synth-unit TOP=sjp_lane   # synthesis and timing of one unit
+```
+
+CI runs `bash .ci/run`, which checks the generated tables against their
+generator and runs `make lint elab test formal coverage`.
+
+## Verification
+
+`dv/tests.list` names every test, and `make test` builds each with
+Verilator and runs it with assertions on, from random initial state, on a
+fixed seed. The bound checkers in `dv/checkers/` hold the concurrent
+assertions of every unit.
+
+- Unit testbenches for the lane array, the sequencer with the lane array,
+  key setup with the lanes, sequencer and key store, both converters, the
+  exponentiation controller and the context manager. Each compares against
+  its own wide-integer model.
+- The top-level testbench in `dv/tb/` is class-based, with an AXI4-Lite
+  host driver, an AXI4 memory model with random backpressure and error
+  injection, a job-level reference model on wide integers and a
+  scoreboard. It was written from `doc/interface.rst` alone.
+- `scripts/gen_vectors.py` writes the keys and PKCS#1 v1.5 signatures in
+  `dv/tests/cases/` with the cryptography package. That package cannot
+  generate keys from a seed, so the primes come from a seeded generator
+  and the key objects are built from them with the package. RSA_PUBLIC of
+  each signature must give the encoded message.
+- `dv/mutants.tsv` lists 30 deliberate one-line faults, which
+  `make mutants` applies to copies of the RTL and runs against their tests.
+
+## Measured results
+
+Figures are clock cycles, printed by the tests on lines starting with
+`MEASURE` (`make test`, which runs `scripts/run_tests.sh`), or reported by
+`make synth-unit`. The targets are those of the requirements.
+
+| figure | build | measured | target | measured by |
+| --- | --- | --- | --- | --- |
+| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 351 | 340 | test `top_large_perf_product_2048` |
+| 2,048-bit product, two independent products in the two job slots | large | 302 | | test `seq_large` |
+| 2,048-bit product, dependent chain in one slot | large | 415 | | test `seq_large` |
+| busy context's product rate while another context loads and commits 2,048-bit keys, share of its unloaded rate | large | 0.77 or more | 0.5 | test `top_large_perf_half_rate` |
+| key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,540 | 25,000 | test `top_large_perf_key_setup_loaded` |
+| table build after reset | large | 50,077 | | test `keys_large` |
+| table build after reset | small | 59,209 | | test `keys_small` |
+| lane alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +1.34 ns | 0 | `make synth-unit TOP=sjp_lane` |
+| sequencer alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +2.12 ns | 0 | `make synth-unit TOP=sjp_seq` |
+
+The RSA-2048 CRT figures are not measured, because RSA_PRIVATE is not
+built yet. Synthesis has been run on the lane, the sequencer and the
+reverse converter alone, not on the whole block, and no layout has been
+run.
+
+## Known issues
+
+Each line names a missed target, a failing test kept in the suite (also
+listed in `dv/known_failures.list`), or a feature not yet built.
+
+- RSA_PRIVATE (CRT with Garner recombination and verify-after-sign) is not
+  built. It completes BAD_COMMAND, and KEY_LOAD of a private key completes
+  KEY_INVALID. The RSA-2048 CRT cycle targets are therefore not measured.
+- `top_large_perf_product_2048` fails: a 2,048-bit product takes 351 cycles
+  issue to issue within a ladder, against 340. The two products of a ladder
+  step finish close together, and the next step waits for both, so the
+  lanes drain at every step. A fence that returns at the write latency
+  when no tree result is pending would shorten every barrier wait.
+- The reverse converter misses 96 MHz after synthesis at the slow corner
+  (worst setup slack -2.18 ns, `make synth-unit TOP=sjp_revconv`), in its
+  multiplies and wide adds. `rtl/conv/sjp_revconv_recon.v` is also longer
+  than the 600 lines after which a module should be split.
+- Hold slack at the fast corner is negative on the SRAM macro inputs in
+  the synthesis-only timing runs (-0.29 ns), because clocks are ideal
+  before clock-tree synthesis. Layout with hold repair has not been run.
