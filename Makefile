@@ -65,7 +65,7 @@ FORMAL_TASKS = banks states order progress arb
 .PHONY: formal
 formal:
 	rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
-	-sby -f -j 2 --prefix $(BUILD)/formal/ctxmgr dv/formal/sjp_ctxmgr.sby $(FORMAL_TASKS) \
+	-sby -f -j $(JOBS) --prefix $(BUILD)/formal/ctxmgr dv/formal/sjp_ctxmgr.sby $(FORMAL_TASKS) \
 	  > $(BUILD)/formal/sby.log 2>&1
 	@failed=0; for task in $(FORMAL_TASKS); do \
 	  result=$$(cat $(BUILD)/formal/ctxmgr_$$task/status 2> /dev/null || echo "NONE"); \

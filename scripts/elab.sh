@@ -7,8 +7,10 @@ params=""
 for p in "$@"; do params="$params $p"; done
 out=build/elab_$build
 mkdir -p "$out"
+# The RAM wrappers are read with their simulation models. Their SRAM macro
+# view is read by the synthesis flow instead.
 yosys -q -l "$out/yosys.log" -p "
-  read_slang -F rtl/sjp.f $params --top sjp_top
+  read_slang -U SYNTHESIS -F rtl/sjp.f $params --top sjp_top
   hierarchy -check -top sjp_top
   proc
   flatten

@@ -599,8 +599,16 @@ module tb_sjp_seq;
     end
   end
 
+  // cycle watchdog: a program that never finishes fails the test
+  localparam int DONE_LIMIT = 1_000_000;
+
   task automatic wait_done(int s);
-    while (!slot_finished[s]) @(posedge clk);
+    int waited = 0;
+    while (!slot_finished[s]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > DONE_LIMIT) $fatal(1, "slot %0d: program not done after %0d cycles", s, waited);
+    end
     slot_finished[s] = 1'b0;
   endtask
 
@@ -895,8 +903,8 @@ module tb_sjp_seq;
     t0 = cycle;
     for (int i = 0; i < products; i++) run_product(0, a, 7, SRC_WRAM, SRC_WRAM, 16, 17, 18 + i % 2);
     t1 = cycle;
-    $display("MEASURE class %0d: one slot, %0d products back to back, %0d cycles each", a, products,
-             (t1 - t0) / products);
+    $display("MEASURE class %0d: one slot, %0d products back to back, %0d cycles each", a,
+             products, (t1 - t0) / products);
 
     // two slots, two independent products per step as in the ladder
     t0 = cycle;
@@ -908,8 +916,8 @@ module tb_sjp_seq;
       run_product(1, a, 7, SRC_WRAM, SRC_WRAM, 18, 19, 22 + i % 2);
     join
     t1 = cycle;
-    $display("MEASURE class %0d: two slots, %0d products, %0d cycles per product, lanes busy %0d%%", a,
-             2 * products, (t1 - t0) / (2 * products), 100 * (busy_cycles - busy0) / (t1 - t0));
+    $display("MEASURE class %0d: two slots, %0d products, %0d cycles per product, lanes busy %0d%%",
+             a, 2 * products, (t1 - t0) / (2 * products), 100 * (busy_cycles - busy0) / (t1 - t0));
     $display("class %0d: issue cycles per product %0d", a, issue_count[0]);
     if (a == 2 && LANES == 32) begin
       check(issue_count[0] <= 296, $sformatf("issue cycles %0d above 296", issue_count[0]));

@@ -56,7 +56,7 @@ make synth-unit TOP=sjp_lane   # synthesis and timing of one unit
 ```
 
 CI runs `bash .ci/run`, which checks the generated tables against their
-generator and runs `make lint elab test formal coverage`.
+generator and runs `make lint elab test formal`.
 
 ## Verification
 
@@ -78,8 +78,21 @@ assertions of every unit.
   generate keys from a seed, so the primes come from a seeded generator
   and the key objects are built from them with the package. RSA_PUBLIC of
   each signature must give the encoded message.
+- `make formal` proves the context manager's bank and order properties
+  with SymbiYosys at 2 contexts. The task `arb` is an unbounded proof, and
+  `banks`, `order`, `states` and `progress` are bounded at depths 12, 12,
+  12 and 30. The same properties run as concurrent assertions in the
+  checker.
+- `make coverage` measured 99.2% of line points and 97.8% of branch points
+  of the RTL, after the exclusions in `dv/coverage_exclusions.list`, and 43
+  of the 44 cover points of `dv/testplan.rst`. That run predates the test
+  that aborts a job during its result write, which is the missing point.
 - `dv/mutants.tsv` lists 30 deliberate one-line faults, which
   `make mutants` applies to copies of the RTL and runs against their tests.
+  In the last full run 25 were killed, rows 2 and 22 are equivalent
+  (proved with SymbiYosys), row 16 is waived as equivalent with its reason
+  in the table, and rows 4 and 5 ran into the wall-clock limit because the
+  sequencer test had no cycle watchdog, which it has now.
 
 ## Measured results
 
@@ -121,6 +134,11 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   (worst setup slack -2.18 ns, `make synth-unit TOP=sjp_revconv`), in its
   multiplies and wide adds. `rtl/conv/sjp_revconv_recon.v` is also longer
   than the 600 lines after which a module should be split.
+- `make coverage` and `make mutants` are not yet part of CI. Each took
+  about 30 to 60 minutes on a loaded machine, and neither has been rerun
+  on the final tree. Coverage was last measured before the abort-during-
+  writeback test existed, and rows 4 and 5 of the mutants have not been
+  rerun with the sequencer test's new watchdog.
 - Hold slack at the fast corner is negative on the SRAM macro inputs in
   the synthesis-only timing runs (-0.29 ns), because clocks are ideal
   before clock-tree synthesis. Layout with hold repair has not been run.
