@@ -80,9 +80,9 @@ assertions of every unit.
   each signature must give the encoded message.
 - `make formal` proves the context manager's bank and order properties
   with SymbiYosys at 2 contexts. The task `arb` is an unbounded proof, and
-  `banks`, `order`, `states` and `progress` are bounded at depths 12, 12,
-  12 and 30. The same properties run as concurrent assertions in the
-  checker.
+  `banks`, `order` and `states` are bounded at depth 12. The same
+  properties run as concurrent assertions in the checker. The task
+  `progress` (depth 30) fails and is listed below.
 - `make coverage` measured 99.2% of line points and 97.8% of branch points
   of the RTL, after the exclusions in `dv/coverage_exclusions.list`, and 43
   of the 44 cover points of `dv/testplan.rst`. That run predates the test
@@ -134,6 +134,11 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   (worst setup slack -2.18 ns, `make synth-unit TOP=sjp_revconv`), in its
   multiplies and wide adds. `rtl/conv/sjp_revconv_recon.v` is also longer
   than the 600 lines after which a module should be split.
+- `make formal` task `progress` fails its 24-cycle completion bound. When
+  a load is aborted after key setup has already finished it, the context
+  manager now zeroizes that key, and with several such loads queued a
+  watched command waits longer than the bound. The bound was set before
+  that fix and has not been reviewed since.
 - `make coverage` and `make mutants` are not yet part of CI. Each took
   about 30 to 60 minutes on a loaded machine, and neither has been rerun
   on the final tree. Coverage was last measured before the abort-during-
