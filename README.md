@@ -62,7 +62,8 @@ generator and runs `make lint elab test formal`.
 
 `dv/tests.list` names every test, and `make test` builds each with
 Verilator and runs it with assertions on, from random initial state, on a
-fixed seed. The bound checkers in `dv/checkers/` hold the concurrent
+fixed seed. The last run passed 69 tests, with one known failure listed
+below, in 18 minutes on 8 cores. The bound checkers in `dv/checkers/` hold the concurrent
 assertions of every unit.
 
 - Unit testbenches for the lane array, the sequencer with the lane array,
@@ -72,7 +73,8 @@ assertions of every unit.
 - The top-level testbench in `dv/tb/` is class-based, with an AXI4-Lite
   host driver, an AXI4 memory model with random backpressure and error
   injection, a job-level reference model on wide integers and a
-  scoreboard. It was written from `doc/interface.rst` alone.
+  scoreboard. It was written from `doc/interface.rst` alone, apart from
+  the hierarchical paths that its zeroization check reads.
 - `scripts/gen_vectors.py` writes the keys and PKCS#1 v1.5 signatures in
   `dv/tests/cases/` with the cryptography package. That package cannot
   generate keys from a seed, so the primes come from a seeded generator
@@ -105,8 +107,11 @@ Figures are clock cycles, printed by the tests on lines starting with
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 351 | 340 | test `top_large_perf_product_2048` |
 | 2,048-bit product, two independent products in the two job slots | large | 302 | | test `seq_large` |
 | 2,048-bit product, dependent chain in one slot | large | 415 | | test `seq_large` |
+| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,176 | | test `top_small_perf_product_2048` |
 | busy context's product rate while another context loads and commits 2,048-bit keys, share of its unloaded rate | large | 0.77 or more | 0.5 | test `top_large_perf_half_rate` |
+| the same, three busy contexts | small | 0.70 or more | 0.5 | test `top_small_perf_half_rate` |
 | key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,540 | 25,000 | test `top_large_perf_key_setup_loaded` |
+| key setup of a 2,048-bit public key, no other traffic | large | 3,651 | | test `top_large_perf_key_setup_loaded` |
 | table build after reset | large | 50,077 | | test `keys_large` |
 | table build after reset | small | 59,209 | | test `keys_small` |
 | lane alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +1.34 ns | 0 | `make synth-unit TOP=sjp_lane` |
