@@ -23,7 +23,7 @@ Block diagram
                   (regs, cmd/cpl queues, irq)    |       (job engine per context)
                                                  +--> key setup (+ key store)
                                                  |
-                 job slot 0, job slot 1 <--------+  service slot <-- key setup
+             job slots 0, 1, 2 <-----------------+  service slot 3 <-- key setup
                           \        |         /
                            base-extension sequencer
                                    | one lane op per cycle
@@ -144,7 +144,7 @@ context manager    bank slots and their states, pins, commit, abort,
 forward converter  binary words to residues by Horner steps
 lane array         L lanes with MAC, reducer and RAMs, the broadcast bus,
                    the adder tree and the check units
-sequencer          expands programs into lane operations, three slots,
+sequencer          expands programs into lane operations, four slots,
                    hazards, the redundant channel
 key setup          table build after reset, key loads, zeroization, and
                    the key store
@@ -164,9 +164,30 @@ by a bit of the lane's own inversion exponent. It adds the 64-bit product
 into one of the slot's accumulators. On the last term of a sum the lane
 reduces it and delivers it to the working RAM, the adder tree, the
 constant-write register or the check unit. A constant RAM write is an
-operation of its own, because that RAM has one port. A fence bit asks the
-lane array to report when an operation has fully landed, and the sequencer
-uses it for the barrier between dependent phases.
+operation of its own, because that RAM has one port.
+
+A fence bit asks the lane array to report when an operation has landed,
+and the sequencer uses it for the barrier between dependent phases. There
+are two kinds. A short fence covers the working-RAM writes of its slot and
+returns early enough that the dependent operation issues exactly
+``WRITE_LATENCY`` (11) cycles after the fenced one, which is the first
+cycle whose read sees the written word. A long fence also covers the adder
+tree, the check units and the constant registers of its slot, and returns
+20 cycles after issue in the large build. The operation word
+carries the kind. Product programs use short fences only. Raw service
+operations use long fences. The array returns the two kinds on separate
+outputs, each naming its slot, because a short fence can overtake a long
+one of the same slot. A program engine counts only the short fences of its
+own slot, and key setup's barrier between raw operations counts only the
+long fences of the service slot.
+
+A product has four tree results, and each has its own wait. The tail sum
+``s`` of the first extension is needed by the tail row of ``xi``, the
+``m_r`` sum ``s_r`` by ``z_r`` in the redundant channel, the tail sum
+``t`` of the second extension by the tail row of ``z``, and ``sigma`` by
+``q``. The tree returns results in issue order, and a slot's tail register
+is cleared when its second extension starts, so a stale first tail can
+never satisfy the second wait.
 
 Extensions
 ~~~~~~~~~~
@@ -183,13 +204,40 @@ L partial sums and reduces them. One extension therefore takes ``a·k +
 Slots and arbitration
 ~~~~~~~~~~~~~~~~~~~~~
 
-The sequencer has two job slots and a service slot, and every lane keeps
-a separate set of ``A+2`` accumulators for each slot. A phase starts only
-when the phase it depends on has left the lane pipeline, and the other
-slots issue meanwhile. The ladder always has two independent products,
-which keep both job slots busy. The context manager grants a free job slot
-to the next context with a product ready, round-robin, so contexts share
-the lanes at product boundaries.
+The sequencer has three job slots (0 to 2) and a service slot (3). Every
+lane keeps a separate set of ``A+2`` accumulators, a constant register and
+a check unit for each slot, and the sequencer keeps three scratch vectors
+and a redundant-channel script per slot, so the slots never wait on each
+other's state. A phase starts only when the phase it depends on has
+landed, and the other slots issue meanwhile. Among the job slots the
+oldest program with a ready operation issues, so the oldest product runs
+as fast as its own barriers allow and the younger ones fill its waits. The
+context manager grants a free job slot to the next context with a product
+ready, round-robin, so contexts share the lanes at product boundaries.
+
+A product has six barriers, and with short fences each costs about 11
+cycles, so a product alone keeps the lanes busy for its issue cycles only
+(90 of about 165 cycles in class 1, 299 of about 367 in class 2). At class
+2 and above two programs fill each other's waits. At class 1 two slots
+keep the lanes only about 83% busy, which would put an RSA-2048 CRT
+operation (four independent class-1 products per ladder step) over its
+budget. The third job slot raises that share, and in a ladder it also
+takes the next step's first product while the current step runs, so that
+product waits in the slot for its operands instead of in the context
+manager.
+
+A program in a slot waits before its first operation until no older
+program still has to write a vector that it reads, read a vector that it
+writes, or write a vector that it writes. Age is the order of acceptance
+into the slots, and the context manager offers the products of one
+context in program order, one per cycle, so a context's products are
+always accepted in the order of its ladder. An older program counts as
+finished when its last short fence has returned and its ``m_r`` word is
+stored, which is the first cycle in which a younger program's read sees
+the result. A program once accepted always runs to completion, even when
+its job is aborted, so no tree result or fence is ever left for the next
+program of the slot. The aborted job only stops offering products, and
+the results of its last products are discarded.
 
 The service slot runs key setup, zeroization and the table build. A credit
 counter in eighths grows by 3 every cycle and saturates at 16. While it is
@@ -217,7 +265,8 @@ key store     key setup    binary key material of every bank     12,288 × 64
 The constant RAM of a lane holds, for each of its own target rows, the
 column of the matrix over all ``k_max`` sources in both directions, the
 split entries of its own source rows for every tail and for ``m_r``, the
-class vectors of its rows, and 16 rows of words per bank.
+class vectors of its rows, and 16 bank vectors of ``ROWS`` words for
+every bank.
 
 Key setup
 ---------
@@ -249,3 +298,35 @@ The bit only decides which vector each product writes, so the timing
 depends on the length of e alone. The reverse converter computes the
 mixed-radix digits of the left residues, rebuilds the binary value and
 reduces it into ``[0, N)``.
+
+Cycle budgets
+-------------
+
+These are design estimates. The measured figures are in the README with
+the tests that measured them.
+
+The 340-cycle target is the average issue-to-issue interval of the
+products of one RSA_PUBLIC job, where the two products of every ladder
+step are independent. A chain of dependent products in one slot takes
+about 367 cycles each. RSA_PRIVATE runs the ladders of ``p`` and ``q``
+interleaved step by step, so four independent class-1 products are ready
+in every step (the product and the square of each ladder). If it ran the
+two ladders one after the other, only two programs would fill each
+other's waits and the operation would take about 465,000 cycles.
+
+============================================= ============ ============
+item                                          estimate     target
+============================================= ============ ============
+2,048-bit product in a ladder, large,         about 325    340
+issue to issue (299 issue cycles and about
+25 uncovered barrier cycles per product)
+class-1 product, four independent streams,    about 95
+large (90 issue cycles)
+RSA-2048 CRT, large: 4,096 class-1 products,  about 411,000 450,000
+the verify step (35 products of 2,048 bits)
+and about 10,000 cycles of conversions and
+Garner recombination
+RSA-2048 CRT, small: 4,096 products of class  about        1,600,000
+4 (k = 33, about 330 cycles), verify and      1,430,000
+conversions
+============================================= ============ ============
