@@ -695,7 +695,7 @@ module sjp_keysetup_load (
 
   always @(*) begin
     ld_op = {LOP_W{1'b0}};
-    ld_op[LOP_SLOT+:2] = 2'd2;
+    ld_op[LOP_SLOT+:2] = SERVICE_SLOT[1:0];
     ld_op[LOP_KIND+:2] = LOP_KIND_MAC;
     ld_op[LOP_CLEAR] = 1'b1;
     ld_op[LOP_LAST] = 1'b1;
