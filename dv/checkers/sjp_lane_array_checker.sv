@@ -5,7 +5,8 @@ module sjp_lane_array_checker #(
     parameter MAX_BITS = 4096,
     parameter WRITE_LATENCY = 11,
     parameter TREE_LATENCY = 19,
-    parameter FENCE_LATENCY = 20,
+    parameter FENCE_LATENCY = 9,
+    parameter FENCE_LONG_LATENCY = 20,
     parameter RC_READ_LATENCY = 4
 ) (
     clk,
@@ -14,6 +15,8 @@ module sjp_lane_array_checker #(
     op,
     fence_valid,
     fence_slot,
+    fence_long_valid,
+    fence_long_slot,
     tree_valid,
     tree_slot,
     fc_wr_valid,
@@ -36,6 +39,8 @@ module sjp_lane_array_checker #(
   input logic [LOP_W-1:0] op;
   input logic fence_valid;
   input logic [1:0] fence_slot;
+  input logic fence_long_valid;
+  input logic [1:0] fence_long_slot;
   input logic tree_valid;
   input logic [1:0] tree_slot;
   input logic [LANES-1:0] fc_wr_valid;
@@ -85,17 +90,43 @@ module sjp_lane_array_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       op_mac && op[LOP_LAST] && op[LOP_DST_TREE] |-> op[LOP_MOD_BCAST]);
 
-  // fence and tree ordering
+  // Fences, each kind at its own latency. Every pulse comes from the one
+  // operation issued that latency earlier, so at most one fence of each kind
+  // returns per cycle.
+  logic op_fence_short;
+  logic op_fence_long;
+  assign op_fence_short = op_valid && op[LOP_FENCE] && !op[LOP_FENCE_LONG];
+  assign op_fence_long  = op_valid && op[LOP_FENCE] && op[LOP_FENCE_LONG];
+
   a_fence_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_valid && op[LOP_FENCE] |-> ##FENCE_LATENCY fence_valid && fence_slot == $past(
+      op_fence_short |-> ##FENCE_LATENCY fence_valid && fence_slot == $past(
       op[LOP_SLOT+:2], FENCE_LATENCY
   ));
 
   a_fence_source :
   assert property (@(posedge clk) disable iff (!rst_n) fence_valid |-> $past(
-      op_valid && op[LOP_FENCE], FENCE_LATENCY
+      op_fence_short, FENCE_LATENCY
   ));
+
+  a_fence_long_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_fence_long |-> ##FENCE_LONG_LATENCY fence_long_valid && fence_long_slot == $past(
+      op[LOP_SLOT+:2], FENCE_LONG_LATENCY
+  ));
+
+  a_fence_long_source :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_long_valid |-> $past(
+      op_fence_long, FENCE_LONG_LATENCY
+  ));
+
+  // A dependent operation issued from a short fence, one cycle to clear the
+  // count and one to register, reads in the write cycle of the fenced result.
+  // The long fence comes after every tree result issued before it.
+  initial begin
+    a_fence_short_timing : assert (FENCE_LATENCY + 2 == WRITE_LATENCY);
+    a_fence_long_timing : assert (FENCE_LONG_LATENCY > TREE_LATENCY);
+  end
 
   a_tree_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,6 +207,7 @@ bind sjp_lane_array sjp_lane_array_checker #(
     .WRITE_LATENCY(WRITE_LATENCY),
     .TREE_LATENCY(TREE_LATENCY),
     .FENCE_LATENCY(FENCE_LATENCY),
+    .FENCE_LONG_LATENCY(FENCE_LONG_LATENCY),
     .RC_READ_LATENCY(RC_READ_LATENCY)
 ) u_sjp_lane_array_checker (
     .clk(clk),
@@ -184,6 +216,8 @@ bind sjp_lane_array sjp_lane_array_checker #(
     .op(op),
     .fence_valid(fence_valid),
     .fence_slot(fence_slot),
+    .fence_long_valid(fence_long_valid),
+    .fence_long_slot(fence_long_slot),
     .tree_valid(tree_valid),
     .tree_slot(tree_slot),
     .fc_wr_valid(fc_wr_valid),

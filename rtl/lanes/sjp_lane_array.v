@@ -1,6 +1,6 @@
 // Lane array: LANES residue lanes driven by one operation per cycle, with the
 // operation fan-out registers, the broadcast bus, the adder tree, the check
-// units of the three slots and the fence. Every lane runs the same fixed
+// units of the four slots and the fences. Every lane runs the same fixed
 // pipeline, so each effect of an operation appears a fixed number of cycles
 // after its issue cycle. Those numbers are the latency localparams below.
 module sjp_lane_array #(
@@ -14,6 +14,8 @@ module sjp_lane_array #(
     op,
     fence_valid,
     fence_slot,
+    fence_long_valid,
+    fence_long_slot,
     tree_valid,
     tree_slot,
     tree_tag,
@@ -42,11 +44,14 @@ module sjp_lane_array #(
 
   // Latencies in cycles after the issue cycle. A result is written into the
   // working RAM in cycle WRITE_LATENCY, and an operation issued in that cycle
-  // or later reads it. The fence pulses one cycle after the last tree result.
+  // or later reads it. The sequencer needs one cycle to clear its fence count
+  // and one to register the next operation, so a short fence pulses two cycles
+  // ahead of the write. A long fence pulses one cycle after the last tree result.
   localparam WRITE_LATENCY = 11;
   localparam CHECK_LATENCY = 14;
   localparam TREE_LATENCY = WRITE_LATENCY + $clog2(LANES) + 3;
-  localparam FENCE_LATENCY = TREE_LATENCY + 1;
+  localparam FENCE_LATENCY = WRITE_LATENCY - 2;
+  localparam FENCE_LONG_LATENCY = TREE_LATENCY + 1;
   localparam RC_READ_LATENCY = 4;
 
   input clk;
@@ -55,6 +60,8 @@ module sjp_lane_array #(
   input [LOP_W-1:0] op;
   output fence_valid;
   output [1:0] fence_slot;
+  output fence_long_valid;
+  output [1:0] fence_long_slot;
   output tree_valid;
   output [1:0] tree_slot;
   output tree_tag;
@@ -272,23 +279,32 @@ module sjp_lane_array #(
       .check_fail(check_fail)
   );
 
-  // fence
-  reg [2:0] array_fence_pipe[2:FENCE_LATENCY];
+  // fences, both kinds in one pipe
+  localparam FENCE_BITS = 4;
+  reg [FENCE_BITS-1:0] array_fence_pipe[2:FENCE_LONG_LATENCY];
 
   always @(posedge clk or negedge rst_n) begin : array_fence_shift
     integer stage;
     if (!rst_n) begin
-      for (stage = 2; stage <= FENCE_LATENCY; stage = stage + 1) array_fence_pipe[stage] <= 3'd0;
+      for (stage = 2; stage <= FENCE_LONG_LATENCY; stage = stage + 1)
+      array_fence_pipe[stage] <= {FENCE_BITS{1'b0}};
     end else begin
       array_fence_pipe[2] <= {
-        array_op_valid_s1 && array_op_s1[LOP_FENCE], array_op_s1[LOP_SLOT+:2]
+        array_op_valid_s1 && array_op_s1[LOP_FENCE],
+        array_op_s1[LOP_FENCE_LONG],
+        array_op_s1[LOP_SLOT+:2]
       };
-      for (stage = 3; stage <= FENCE_LATENCY; stage = stage + 1)
+      for (stage = 3; stage <= FENCE_LONG_LATENCY; stage = stage + 1)
       array_fence_pipe[stage] <= array_fence_pipe[stage-1];
     end
   end
 
-  assign fence_valid = array_fence_pipe[FENCE_LATENCY][2];
-  assign fence_slot  = array_fence_pipe[FENCE_LATENCY][1:0];
+  wire [FENCE_BITS-1:0] array_fence_short = array_fence_pipe[FENCE_LATENCY];
+  wire [FENCE_BITS-1:0] array_fence_long = array_fence_pipe[FENCE_LONG_LATENCY];
+
+  assign fence_valid = array_fence_short[3] && !array_fence_short[2];
+  assign fence_slot = array_fence_short[1:0];
+  assign fence_long_valid = array_fence_long[3] && array_fence_long[2];
+  assign fence_long_slot = array_fence_long[1:0];
 
 endmodule

@@ -1,4 +1,4 @@
-// Check units of the three slots. Each compares the canonical results that
+// Check units of the four slots. Each compares the canonical results that
 // the lanes deliver against the bus value of the operation, or against the
 // first value seen since its last clear, and keeps a sticky failure flag.
 module sjp_lane_check #(

@@ -1,9 +1,10 @@
-// Base-extension sequencer. Two job slots and one service slot each run a
+// Base-extension sequencer. Three job slots and one service slot each run a
 // product program, and every cycle one of them issues a lane operation. The
 // service slot also passes raw operations from key setup through. The service
-// slot wins a cycle while it holds credit, and otherwise the older job program
-// goes first. A program starts only when no older program of another slot
-// still writes what it reads, reads what it writes or writes what it writes.
+// slot wins a cycle while it holds credit, and otherwise a job program with a
+// short step ready goes first, the oldest of them. A program starts only when
+// no older program of another slot still writes what it reads, reads what it
+// writes or writes what it writes.
 module sjp_seq (
     clk,
     rst_n,
@@ -23,6 +24,8 @@ module sjp_seq (
     op,
     fence_valid,
     fence_slot,
+    fence_long_valid,
+    fence_long_slot,
     tree_valid,
     tree_slot,
     tree_tag,
@@ -49,10 +52,10 @@ module sjp_seq (
   input clk;
   input rst_n;
 
-  input [1:0] job_prg_valid;
-  input [2*PRG_W-1:0] job_prg_desc;
-  output [1:0] job_prg_ready;
-  output [1:0] job_prg_done;
+  input [JOB_SLOTS-1:0] job_prg_valid;
+  input [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
+  output [JOB_SLOTS-1:0] job_prg_ready;
+  output [JOB_SLOTS-1:0] job_prg_done;
   input svc_prg_valid;
   input [PRG_W-1:0] svc_prg_desc;
   output svc_prg_ready;
@@ -66,6 +69,8 @@ module sjp_seq (
   output reg [LOP_W-1:0] op;
   input fence_valid;
   input [1:0] fence_slot;
+  input fence_long_valid;
+  input [1:0] fence_long_slot;
   input tree_valid;
   input [1:0] tree_slot;
   input tree_tag;
@@ -84,7 +89,7 @@ module sjp_seq (
   localparam signed [CREDIT_W-1:0] CREDIT_GAIN = 3;
   localparam signed [CREDIT_W-1:0] CREDIT_COST = 8;
   localparam signed [CREDIT_W-1:0] CREDIT_MAX = 16;
-  localparam SERVICE = 2;
+  localparam [1:0] SERVICE_ID = SERVICE_SLOT;
 
   // slot engines
   wire [SLOTS-1:0] prg_valid = {svc_prg_valid, job_prg_valid};
@@ -93,6 +98,7 @@ module sjp_seq (
   wire [SLOTS-1:0] prg_done;
   wire [SLOTS-1:0] hazard_clear;
   wire [SLOTS-1:0] slot_busy;
+  wire [SLOTS-1:0] slot_running;
   wire [SLOTS-1:0] slot_reads_issued;
   wire [SLOTS-1:0] slot_start;
   wire [SLOTS*PRG_W-1:0] slot_desc;
@@ -125,6 +131,7 @@ module sjp_seq (
           .prg_done(prg_done[slot_g]),
           .hazard_clear(hazard_clear[slot_g]),
           .slot_busy(slot_busy[slot_g]),
+          .slot_running(slot_running[slot_g]),
           .slot_reads_issued(slot_reads_issued[slot_g]),
           .slot_start(slot_start[slot_g]),
           .slot_desc(slot_desc[slot_g*PRG_W+:PRG_W]),
@@ -145,10 +152,10 @@ module sjp_seq (
     end
   endgenerate
 
-  assign job_prg_ready = prg_ready[1:0];
-  assign job_prg_done  = prg_done[1:0];
-  assign svc_prg_ready = prg_ready[SERVICE];
-  assign svc_prg_done  = prg_done[SERVICE];
+  assign job_prg_ready = prg_ready[JOB_SLOTS-1:0];
+  assign job_prg_done  = prg_done[JOB_SLOTS-1:0];
+  assign svc_prg_ready = prg_ready[SERVICE_SLOT];
+  assign svc_prg_done  = prg_done[SERVICE_SLOT];
 
   // redundant channel
   sjp_seq_redundant #(
@@ -178,7 +185,8 @@ module sjp_seq (
       .ks_rs_ready(ks_rs_ready)
   );
 
-  // program age: a slot waits only for slots that were busy when it accepted
+  // Program age: a slot orders itself after every slot still running when it
+  // accepts. Of two accepts in one cycle the lower slot is the older.
   wire [SLOTS-1:0] accept = prg_valid & prg_ready;
   reg [SLOTS-1:0] seq_older[0:SLOTS-1];
   integer age_i;
@@ -193,10 +201,10 @@ module sjp_seq (
         if (accept[age_i]) begin
           for (age_j = 0; age_j < SLOTS; age_j = age_j + 1) begin
             seq_older[age_i][age_j] <= (age_j != age_i) &&
-                (slot_busy[age_j] || (accept[age_j] && age_j < age_i));
+                (slot_running[age_j] || (accept[age_j] && age_j < age_i));
           end
         end else begin
-          seq_older[age_i] <= seq_older[age_i] & slot_busy;
+          seq_older[age_i] <= seq_older[age_i] & slot_running;
         end
       end
     end
@@ -225,7 +233,7 @@ module sjp_seq (
         other_reads_x = (other_desc[PRG_X_SRC+:2] == SRC_WRAM);
         other_reads_y = (other_desc[PRG_Y_SRC+:2] == SRC_WRAM);
         other_reading = !(slot_reads_issued[other_i] && rs_inputs_read[other_i]);
-        if (seq_older[slot_i][other_i] && slot_busy[other_i]) begin
+        if (seq_older[slot_i][other_i] && slot_running[other_i]) begin
           // read after write
           if (own_reads_x && own_desc[PRG_X+:VEC_W] == other_desc[PRG_Z+:VEC_W])
             hazard_found[slot_i] = 1'b1;
@@ -248,35 +256,40 @@ module sjp_seq (
 
   // issue arbitration
   reg signed [CREDIT_W-1:0] seq_credit;
-  reg seq_last_job;
-  wire job0_ready = slot_op_ready[0];
-  wire job1_ready = slot_op_ready[1];
-  wire job_ready = job0_ready || job1_ready;
-
-  // Between the job slots, a short elementwise step goes ahead of an extension
-  // stream so that its fence runs out while the stream keeps the lanes busy,
-  // and otherwise the older program wins. Strict alternation keeps the two
-  // programs in step, and they then reach their barriers together.
-  wire job0_older = seq_older[1][0];
-  wire job1_older = seq_older[0][1];
-  wire service_program_ready = slot_op_ready[SERVICE];
-  wire service_raw_ready = svc_op_valid && !slot_busy[SERVICE];
+  wire [JOB_SLOTS-1:0] job_ready = slot_op_ready[JOB_SLOTS-1:0];
+  wire any_job_ready = |job_ready;
+  wire service_program_ready = slot_op_ready[SERVICE_SLOT];
+  wire service_raw_ready = svc_op_valid && !slot_busy[SERVICE_SLOT];
   wire service_ready = service_program_ready || service_raw_ready;
-  wire service_wins = service_ready && (seq_credit > 0 || !job_ready);
-  wire service_charged = service_wins && job_ready;
+  wire service_wins = service_ready && (seq_credit > 0 || !any_job_ready);
+  wire service_charged = service_wins && any_job_ready;
+
+  // Between the job slots a short elementwise step goes ahead of an extension
+  // stream, so that its fence runs out while the stream keeps the lanes busy.
+  // Otherwise the oldest program wins, which keeps the programs staggered so
+  // that their barriers do not meet. Running programs always have an age
+  // order, and the slot index keeps the grant one-hot if they had none.
+  wire [JOB_SLOTS-1:0] job_short = job_ready & slot_op_short[JOB_SLOTS-1:0];
+  wire [JOB_SLOTS-1:0] job_candidates = (|job_short) ? job_short : job_ready;
+  reg [JOB_SLOTS-1:0] job_grant;
+  integer grant_i;
+  integer rival_i;
+  always @(*) begin
+    job_grant = job_candidates;
+    for (grant_i = 0; grant_i < JOB_SLOTS; grant_i = grant_i + 1) begin
+      for (rival_i = 0; rival_i < JOB_SLOTS; rival_i = rival_i + 1) begin
+        if (rival_i != grant_i && job_candidates[rival_i] &&
+            (seq_older[grant_i][rival_i] ||
+             (!seq_older[rival_i][grant_i] && rival_i < grant_i)))
+          job_grant[grant_i] = 1'b0;
+      end
+    end
+  end
 
   always @(*) begin
     slot_grant = {SLOTS{1'b0}};
-    if (service_wins) begin
-      slot_grant[SERVICE] = service_program_ready;
-    end else if (job0_ready && job1_ready) begin
-      if (slot_op_short[0] != slot_op_short[1]) slot_grant[0] = slot_op_short[0];
-      else slot_grant[0] = job1_older ? 1'b0 : (job0_older ? 1'b1 : seq_last_job);
-      slot_grant[1] = !slot_grant[0];
-    end else begin
-      slot_grant[0] = job0_ready;
-      slot_grant[1] = job1_ready;
-    end
+    if (service_wins) slot_grant[SERVICE_SLOT] = service_program_ready;
+    else slot_grant[JOB_SLOTS-1:0] = job_grant;
   end
   assign svc_op_ready = service_wins && !service_program_ready;
 
@@ -284,21 +297,27 @@ module sjp_seq (
       (service_charged ? CREDIT_COST : {CREDIT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_credit   <= CREDIT_MAX;
-      seq_last_job <= 1'b1;
-    end else begin
-      seq_credit <= (credit_sum > CREDIT_MAX) ? CREDIT_MAX : credit_sum;
-      if (slot_grant[0]) seq_last_job <= 1'b0;
-      else if (slot_grant[1]) seq_last_job <= 1'b1;
-    end
+    if (!rst_n) seq_credit <= CREDIT_MAX;
+    else seq_credit <= (credit_sum > CREDIT_MAX) ? CREDIT_MAX : credit_sum;
   end
 
-  // issue register
+  // Raw service operations always take the long fence, because key setup's
+  // barriers also wait for tree, check and constant-register results.
   reg [LOP_W-1:0] raw_op;
   always @(*) begin
     raw_op = svc_op;
-    raw_op[LOP_SLOT+:2] = SERVICE;
+    raw_op[LOP_SLOT+:2] = SERVICE_ID;
+    raw_op[LOP_FENCE_LONG] = 1'b1;
+  end
+
+  // issue register
+  reg [LOP_W-1:0] granted_op;
+  integer mux_i;
+  always @(*) begin
+    granted_op = raw_op;
+    for (mux_i = 0; mux_i < SLOTS; mux_i = mux_i + 1) begin
+      if (slot_grant[mux_i]) granted_op = slot_op[mux_i*LOP_W+:LOP_W];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -307,13 +326,11 @@ module sjp_seq (
       op <= {LOP_W{1'b0}};
     end else begin
       op_valid <= (|slot_grant) || svc_op_ready;
-      if (slot_grant[0]) op <= slot_op[0+:LOP_W];
-      else if (slot_grant[1]) op <= slot_op[LOP_W+:LOP_W];
-      else if (slot_grant[SERVICE]) op <= slot_op[SERVICE*LOP_W+:LOP_W];
-      else if (svc_op_ready) op <= raw_op;
+      if ((|slot_grant) || svc_op_ready) op <= granted_op;
     end
   end
 
-  assign svc_fence = fence_valid && (fence_slot == SERVICE) && !slot_busy[SERVICE];
+  // program engines take the short fences, key setup the long ones
+  assign svc_fence = fence_long_valid && (fence_long_slot == SERVICE_ID);
 
 endmodule

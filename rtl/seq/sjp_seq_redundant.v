@@ -3,7 +3,7 @@
 // Each slot runs a short script per product: read x_r, y_r and N_r, form
 // h_r = x_r*y_r, wait for s_r from the adder tree, form z_r = h_r*Minv_r +
 // s_r*N_r and store it, wait for sigma, and form q = sigma - z_r*Mpinv_r for the
-// left result. The three slots share one read port, one write port and one
+// left result. The four slots share one read port, one write port and one
 // two-stage multiply-add, which they take in fixed priority.
 module sjp_seq_redundant (
     clk,

@@ -15,6 +15,7 @@ module sjp_seq_slot (
     prg_done,
     hazard_clear,
     slot_busy,
+    slot_running,
     slot_reads_issued,
     slot_start,
     slot_desc,
@@ -54,6 +55,7 @@ module sjp_seq_slot (
 
   input hazard_clear;
   output slot_busy;
+  output slot_running;
   output slot_reads_issued;
   output reg slot_start;
   output reg [PRG_W-1:0] slot_desc;
@@ -483,11 +485,9 @@ module sjp_seq_slot (
     op_word[LOP_CA+:CADDR_W] = op_ca;
   end
 
-  // fence count
+  // fence count, short fences of our own slot only
   wire fence_issued = op_grant && op_fence;
-  // Raw service ops fence the same slot while the program engine is idle, so
-  // only fences of our own program count.
-  wire fence_returned = fence_valid && (fence_slot == SLOT_ID) && (seq_state != S_IDLE);
+  wire fence_returned = fence_valid && (fence_slot == SLOT_ID);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_fences <= {FENCE_W{1'b0}};
@@ -497,6 +497,14 @@ module sjp_seq_slot (
       seq_fences <= seq_fences - 1'b1;
     end
   end
+
+  // The program stops counting as running in the cycle its last fence
+  // returns, while the count still shows it. A younger program then leaves its
+  // hazard wait in time to issue in the write cycle of our last result.
+  wire last_fence_returning = fence_returned && (seq_fences == {{(FENCE_W - 1) {1'b0}}, 1'b1});
+  wire program_finished = (seq_state == S_DRAIN) && rs_z_written &&
+      (fences_clear || last_fence_returning);
+  assign slot_running = slot_busy && !program_finished;
 
   // tail value from the adder tree
   wire tail_clear = op_grant && (seq_state == S_E1T || seq_state == S_E2T) &&

@@ -139,10 +139,10 @@ module sjp_top #(
   wire [        CONTEXTS-1:0] ctx_prod_done;
 
   // sequencer slots
-  wire [                 1:0] ctx_prg_valid;
-  wire [         2*PRG_W-1:0] ctx_prg_desc;
-  wire [                 1:0] seq_prg_ready;
-  wire [                 1:0] seq_prg_done;
+  wire [       JOB_SLOTS-1:0] ctx_prg_valid;
+  wire [ JOB_SLOTS*PRG_W-1:0] ctx_prg_desc;
+  wire [       JOB_SLOTS-1:0] seq_prg_ready;
+  wire [       JOB_SLOTS-1:0] seq_prg_done;
   wire                        ks_svc_prg_valid;
   wire [           PRG_W-1:0] ks_svc_prg_desc;
   wire                        seq_svc_prg_ready;
@@ -161,6 +161,8 @@ module sjp_top #(
   wire [           LOP_W-1:0] seq_op;
   wire                        lane_fence_valid;
   wire [                 1:0] lane_fence_slot;
+  wire                        lane_fence_long_valid;
+  wire [                 1:0] lane_fence_long_slot;
   wire                        lane_tree_valid;
   wire [                 1:0] lane_tree_slot;
   wire                        lane_tree_tag;
@@ -441,7 +443,7 @@ module sjp_top #(
       .ks_rs_addr     (ks_rs_addr),
       .ks_rs_data     (ks_rs_data),
       .ks_rs_ready    (seq_ks_rs_ready),
-      .check_fail     (lane_check_fail[2]),
+      .check_fail     (lane_check_fail[SERVICE_SLOT]),
       .fc_req_valid   (fc_req_valid[1]),
       .fc_req_src_ks  (fc_req_src_ks[1]),
       .fc_req_src     (fc_req_src[ADDR_W+:ADDR_W]),
@@ -582,36 +584,38 @@ module sjp_top #(
       .CONTEXTS(CONTEXTS),
       .MAX_BITS(MAX_BITS)
   ) u_seq (
-      .clk          (clk),
-      .rst_n        (top_rst_n),
-      .job_prg_valid(ctx_prg_valid),
-      .job_prg_desc (ctx_prg_desc),
-      .job_prg_ready(seq_prg_ready),
-      .job_prg_done (seq_prg_done),
-      .svc_prg_valid(ks_svc_prg_valid),
-      .svc_prg_desc (ks_svc_prg_desc),
-      .svc_prg_ready(seq_svc_prg_ready),
-      .svc_prg_done (seq_svc_prg_done),
-      .svc_op_valid (ks_svc_op_valid),
-      .svc_op       (ks_svc_op),
-      .svc_op_ready (seq_svc_op_ready),
-      .svc_fence    (seq_svc_fence),
-      .op_valid     (seq_op_valid),
-      .op           (seq_op),
-      .fence_valid  (lane_fence_valid),
-      .fence_slot   (lane_fence_slot),
-      .tree_valid   (lane_tree_valid),
-      .tree_slot    (lane_tree_slot),
-      .tree_tag     (lane_tree_tag),
-      .tree_value   (lane_tree_value),
-      .fc_rs_valid  (fc_rs_valid),
-      .fc_rs_addr   (fc_rs_addr),
-      .fc_rs_data   (fc_rs_data),
-      .fc_rs_ready  (seq_fc_rs_ready),
-      .ks_rs_valid  (ks_rs_valid),
-      .ks_rs_addr   (ks_rs_addr),
-      .ks_rs_data   (ks_rs_data),
-      .ks_rs_ready  (seq_ks_rs_ready)
+      .clk             (clk),
+      .rst_n           (top_rst_n),
+      .job_prg_valid   (ctx_prg_valid),
+      .job_prg_desc    (ctx_prg_desc),
+      .job_prg_ready   (seq_prg_ready),
+      .job_prg_done    (seq_prg_done),
+      .svc_prg_valid   (ks_svc_prg_valid),
+      .svc_prg_desc    (ks_svc_prg_desc),
+      .svc_prg_ready   (seq_svc_prg_ready),
+      .svc_prg_done    (seq_svc_prg_done),
+      .svc_op_valid    (ks_svc_op_valid),
+      .svc_op          (ks_svc_op),
+      .svc_op_ready    (seq_svc_op_ready),
+      .svc_fence       (seq_svc_fence),
+      .op_valid        (seq_op_valid),
+      .op              (seq_op),
+      .fence_valid     (lane_fence_valid),
+      .fence_slot      (lane_fence_slot),
+      .fence_long_valid(lane_fence_long_valid),
+      .fence_long_slot (lane_fence_long_slot),
+      .tree_valid      (lane_tree_valid),
+      .tree_slot       (lane_tree_slot),
+      .tree_tag        (lane_tree_tag),
+      .tree_value      (lane_tree_value),
+      .fc_rs_valid     (fc_rs_valid),
+      .fc_rs_addr      (fc_rs_addr),
+      .fc_rs_data      (fc_rs_data),
+      .fc_rs_ready     (seq_fc_rs_ready),
+      .ks_rs_valid     (ks_rs_valid),
+      .ks_rs_addr      (ks_rs_addr),
+      .ks_rs_data      (ks_rs_data),
+      .ks_rs_ready     (seq_ks_rs_ready)
   );
 
   // lane array
@@ -626,6 +630,8 @@ module sjp_top #(
       .op              (seq_op),
       .fence_valid     (lane_fence_valid),
       .fence_slot      (lane_fence_slot),
+      .fence_long_valid(lane_fence_long_valid),
+      .fence_long_slot (lane_fence_long_slot),
       .tree_valid      (lane_tree_valid),
       .tree_slot       (lane_tree_slot),
       .tree_tag        (lane_tree_tag),

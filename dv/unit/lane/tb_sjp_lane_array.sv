@@ -15,7 +15,8 @@ module tb_sjp_lane_array #(
   localparam int WriteLatency = 11;
   localparam int CheckLatency = 14;
   localparam int TreeLatency = WriteLatency + $clog2(LANES) + 3;
-  localparam int FenceLatency = TreeLatency + 1;
+  localparam int FenceLatency = WriteLatency - 2;
+  localparam int FenceLongLatency = TreeLatency + 1;
   localparam int RcReadLatency = 4;
 
   localparam int WordsPerChannel = 12;
@@ -42,6 +43,7 @@ module tb_sjp_lane_array #(
     logic clear;
     logic last;
     logic fence;
+    logic fence_long;
     logic all_lanes;
     logic [1:0] sel_a;
     logic [1:0] sel_b;
@@ -79,8 +81,8 @@ module tb_sjp_lane_array #(
   } tree_exp_t;
 
   typedef struct packed {
-    logic [2:0] fail;
-    logic [2:0] known;
+    logic [SLOTS-1:0] fail;
+    logic [SLOTS-1:0] known;
   } check_exp_t;
 
   typedef struct packed {
@@ -96,11 +98,13 @@ module tb_sjp_lane_array #(
   lop_t op_struct;
   logic fence_valid;
   logic [1:0] fence_slot;
+  logic fence_long_valid;
+  logic [1:0] fence_long_slot;
   logic tree_valid;
   logic [1:0] tree_slot;
   logic tree_tag;
   logic [31:0] tree_value;
-  logic [2:0] check_fail;
+  logic [SLOTS-1:0] check_fail;
   logic [LANES-1:0] fc_wr_valid;
   logic [LANES*WADDR_W-1:0] fc_wr_addr;
   logic [LANES*32-1:0] fc_wr_data;
@@ -122,6 +126,8 @@ module tb_sjp_lane_array #(
       .op(op),
       .fence_valid(fence_valid),
       .fence_slot(fence_slot),
+      .fence_long_valid(fence_long_valid),
+      .fence_long_slot(fence_long_slot),
       .tree_valid(tree_valid),
       .tree_slot(tree_slot),
       .tree_tag(tree_tag),
@@ -171,6 +177,7 @@ module tb_sjp_lane_array #(
 
   // expected events by cycle
   int exp_fence[int];
+  int exp_fence_long[int];
   tree_exp_t exp_tree[int];
   check_exp_t exp_check[int];
   logic [LANES-1:0] exp_pipe_write[int];
@@ -184,6 +191,7 @@ module tb_sjp_lane_array #(
   int rc_stalls = 0;
   int tree_seen = 0;
   int fence_seen = 0;
+  int fence_long_seen = 0;
   int check_fail_seen = 0;
   int unknown_words = 0;
   int unknown_trees = 0;
@@ -269,6 +277,7 @@ module tb_sjp_lane_array #(
     w[LOP_CLEAR] = o.clear;
     w[LOP_LAST] = o.last;
     w[LOP_FENCE] = o.fence;
+    w[LOP_FENCE_LONG] = o.fence_long;
     w[LOP_ALL_LANES] = o.all_lanes;
     w[LOP_SEL_A+:2] = o.sel_a;
     w[LOP_SEL_B+:2] = o.sel_b;
@@ -335,7 +344,8 @@ module tb_sjp_lane_array #(
     int first;
     check_exp_t e;
 
-    if (o.fence) exp_fence[t+FenceLatency] = o.slot;
+    if (o.fence && !o.fence_long) exp_fence[t+FenceLatency] = o.slot;
+    if (o.fence && o.fence_long) exp_fence_long[t+FenceLongLatency] = o.slot;
 
     if (o.check_clear) begin
       ck_fail[o.slot] = 1'b0;
@@ -574,10 +584,10 @@ module tb_sjp_lane_array #(
 
   // output monitor
   task automatic monitor_step();
-    // fence
+    // fences
     if (exp_fence.exists(cycle)) begin
       expect_true(fence_valid && fence_slot == 2'(exp_fence[cycle]), $sformatf(
-                  "fence expected slot %0d, got valid %0d slot %0d",
+                  "short fence expected slot %0d, got valid %0d slot %0d",
                   exp_fence[cycle],
                   fence_valid,
                   fence_slot
@@ -585,7 +595,19 @@ module tb_sjp_lane_array #(
       exp_fence.delete(cycle);
       fence_seen++;
     end else if (fence_valid) begin
-      fail_msg("unexpected fence");
+      fail_msg("unexpected short fence");
+    end
+    if (exp_fence_long.exists(cycle)) begin
+      expect_true(fence_long_valid && fence_long_slot == 2'(exp_fence_long[cycle]), $sformatf(
+                  "long fence expected slot %0d, got valid %0d slot %0d",
+                  exp_fence_long[cycle],
+                  fence_long_valid,
+                  fence_long_slot
+                  ));
+      exp_fence_long.delete(cycle);
+      fence_long_seen++;
+    end else if (fence_long_valid) begin
+      fail_msg("unexpected long fence");
     end
 
     // tree
@@ -682,8 +704,9 @@ module tb_sjp_lane_array #(
 
   // flush helpers
   task automatic drain();
-    idle(FenceLatency + 2);
-    while (exp_fence.size() || exp_tree.size() || exp_check.size() || exp_pipe_write.size())
+    idle(FenceLongLatency + 2);
+    while (exp_fence.size() || exp_fence_long.size() || exp_tree.size() || exp_check.size() ||
+           exp_pipe_write.size())
       idle(1);
   endtask
 
@@ -802,7 +825,7 @@ module tb_sjp_lane_array #(
     lop_t o;
     for (int word = first; word < first + count; word++) begin
       o = mac_op();
-      o.slot = 2'($urandom_range(0, 2));
+      o.slot = 2'($urandom_range(0, SLOTS - 1));
       o.acc = 4'($urandom_range(0, ACCS - 1));
       o.sel_a = SEL_A_BUS;
       o.bus = 32'd1;
@@ -828,7 +851,7 @@ module tb_sjp_lane_array #(
       for (int base = 0; base < 2; base++) begin
         for (int wa = 0; wa < WordsPerChannel; wa++) begin
           o = mac_op();
-          o.slot = 2'((row + wa) % 3);
+          o.slot = 2'((row + wa) % SLOTS);
           o.acc = 4'(wa % ACCS);
           o.row = 4'(row);
           o.base = 1'(base);
@@ -853,7 +876,7 @@ module tb_sjp_lane_array #(
       for (int base = 0; base < 2; base++) begin
         for (int n = 0; n < K_MAX; n++) begin
           o = mac_op();
-          o.slot = 2'((row * 2 + base) % 3);
+          o.slot = 2'((row * 2 + base) % SLOTS);
           o.acc = 4'(ACCS - 1);
           o.row = 4'(row);
           o.base = 1'(base);
@@ -882,7 +905,7 @@ module tb_sjp_lane_array #(
     for (int i = 0; i < 8; i++) begin
       for (int n = 0; n < 6; n++) begin
         o = mac_op();
-        o.slot = 2'(i % 3);
+        o.slot = 2'(i % SLOTS);
         o.acc = 4'(n % ACCS);
         o.clear = 1'b1;
         o.last = 1'b0;
@@ -911,7 +934,7 @@ module tb_sjp_lane_array #(
     dst = RegionB;
     for (int bit_index = 0; bit_index < 32; bit_index++) begin
       o = mac_op();
-      o.slot = 2'(bit_index % 3);
+      o.slot = 2'(bit_index % SLOTS);
       o.row = 4'(bit_index % ROWS);
       o.base = 1'((bit_index / ROWS) % 2);
       o.sel_a = SEL_A_BUS;
@@ -943,7 +966,7 @@ module tb_sjp_lane_array #(
       subtrahends = '{32'd0, 32'd1, 32'd17, 32'(K_MAX), 32'hffff_efff, 32'hffff_f000};
       for (int i = 0; i < 6; i++) begin
         o = mac_op();
-        o.slot = 2'(i % 3);
+        o.slot = 2'(i % SLOTS);
         o.row = 4'(i % ROWS);
         o.base = 1'(i % 2);
         o.sel_a = SEL_A_MSUB;
@@ -961,7 +984,7 @@ module tb_sjp_lane_array #(
     end
     for (int lane = 0; lane < LANES; lane++) begin
       o = mac_op();
-      o.slot = 2'(lane % 3);
+      o.slot = 2'(lane % SLOTS);
       o.bus_from_lane = 1'b1;
       o.bus_lane = 5'(lane);
       o.wa0 = WADDR_W'(channel_word(0, 0, 6 + lane % 6));
@@ -983,7 +1006,7 @@ module tb_sjp_lane_array #(
     lop_t o;
     for (int lane = 0; lane < LANES; lane++) begin
       o = mac_op();
-      o.slot = 2'(lane % 3);
+      o.slot = 2'(lane % SLOTS);
       o.acc = 4'd1;
       o.clear = 1'b1;
       o.last = 1'b0;
@@ -1008,15 +1031,15 @@ module tb_sjp_lane_array #(
     for (int lane = 0; lane < LANES; lane++) begin
       o = '0;
       o.kind = LOP_KIND_CWRITE;
-      o.slot = 2'(lane % 3);
+      o.slot = 2'(lane % SLOTS);
       o.all_lanes = 1'b0;
       o.lane = 5'(lane);
       o.cwrite_data = 1'b1;
-      o.ca = 12'(CramWrite + lane % 3);
-      if (lane >= LANES - 3) issue(o);
+      o.ca = 12'(CramWrite + lane % SLOTS);
+      if (lane >= LANES - SLOTS) issue(o);
     end
     verify_all();
-    test_cram_readback(CramWrite, 3, own_c(0, 1, 0), 1);
+    test_cram_readback(CramWrite, SLOTS, own_c(0, 1, 0), 1);
   endtask
 
   // CWRITE with CWRITE_DATA 0 clears a word in every lane
@@ -1128,56 +1151,166 @@ module tb_sjp_lane_array #(
     drain();
   endtask
 
-  // a result is readable by an operation issued in the fence cycle, and
-  // WRITE_LATENCY cycles after the writer
+  // A short fence returns FenceLatency cycles after its operation. The
+  // sequencer clears its fence count in the next cycle and registers the
+  // dependent operation in the one after, so that operation issues exactly
+  // WriteLatency cycles after the fenced one. It must read the new word, and
+  // an operation issued one cycle earlier must still read the old one. A long
+  // fence's reader issues in the fence cycle itself.
   task automatic test_fence_and_latency();
     lop_t writer;
     lop_t reader;
-    int   writer_cycle;
-    for (int round = 0; round < 4; round++) begin
+    lop_t early;
+    int writer_cycle;
+    int fence_cycle;
+    logic [31:0] old_word;
+    logic [31:0] new_word;
+    for (int round = 0; round < 2 * SLOTS; round++) begin
+      bit long_kind = round % 2;
+      old_word = $urandom();
+      new_word = $urandom();
+
+      // a known old word, written well ahead
       writer = mac_op();
-      writer.slot = 2'(round % 3);
-      writer.fence = 1'b1;
-      writer.wa0 = WADDR_W'(channel_word(0, 0, 6 + round));
-      writer.wa1 = WADDR_W'(channel_word(0, 0, 7 + round));
+      writer.slot = 2'(round % SLOTS);
+      writer.sel_a = SEL_A_BUS;
+      writer.bus = old_word;
+      writer.sel_b = SEL_B_ONE;
       writer.dst_wram = 1'b1;
       writer.mod_bcast = 1'b1;
       writer.mod_c = 12'd0;
       writer.wd = WADDR_W'(RegionB + 100 + round);
       issue(writer);
+      idle(WriteLatency);
+
+      // the fenced write of the new word
+      writer.bus = new_word;
+      writer.fence = 1'b1;
+      writer.fence_long = long_kind;
+      issue(writer);
+      writer_cycle = cycle;
+
       reader = mac_op();
-      reader.slot = 2'((round + 1) % 3);
+      reader.slot = 2'((round + 1) % SLOTS);
       reader.sel_a = SEL_A_WRAM;
       reader.wa0 = writer.wd;
       reader.sel_b = SEL_B_WRAM;
       reader.wa1 = writer.wd;
-      reader.bus_from_lane = 1'b1;
-      reader.bus_lane = 5'(round);
+      reader.mod_bcast = 1'b1;
+      reader.mod_c = 12'd0;
       reader.dst_wram = 1'b1;
       reader.wd = WADDR_W'(RegionB + 110 + round);
-      writer_cycle = cycle;
-      if (round % 2 == 0) begin
-        // wait for this writer's fence and issue in its cycle
-        forever begin
-          @(negedge clk);
-          if (fence_valid && cycle >= writer_cycle + FenceLatency) begin
-            op_valid  = 1'b1;
-            op_struct = reader;
-            #2;
-            break;
-          end
-          op_valid = 1'b0;
+      early = reader;
+      early.wd = WADDR_W'(RegionB + 130 + round);
+
+      fence_cycle = -1;
+      forever begin
+        @(negedge clk);
+        op_valid = 1'b0;
+        if (long_kind ? fence_long_valid : fence_valid) begin
+          fence_cycle = cycle;
+          break;
         end
-      end else begin
-        idle(WriteLatency - 1);
-        issue(reader);
+        if (cycle > writer_cycle + FenceLongLatency) break;
       end
+      expect_true(fence_cycle == writer_cycle + (long_kind ? FenceLongLatency : FenceLatency),
+                  $sformatf(
+                  "fence of kind %0d after %0d cycles", long_kind, fence_cycle - writer_cycle));
+      if (long_kind) begin
+        op_valid  = 1'b1;
+        op_struct = reader;
+        #2;
+      end else begin
+        issue(early);
+        issue(reader);
+        expect_true(cycle == writer_cycle + WriteLatency, $sformatf(
+                    "dependent read %0d cycles after the fenced write", cycle - writer_cycle));
+      end
+
+      // the reference model saw the new word at once, so give the early
+      // reader the old one
+      if (!long_kind) begin
+        @(negedge clk);
+        op_valid = 1'b0;
+        for (int lane = 0; lane < LANES; lane++)
+        ref_wram[lane][early.wd] = exact({96'd0, 32'(64'(old_word) * 64'(old_word))});
+      end
+
       reader.sel_a = SEL_A_BUS;
       reader.sel_b = SEL_B_ONE;
+      reader.bus_from_lane = 1'b1;
+      reader.bus_lane = 5'(round % LANES);
       reader.wd = WADDR_W'(RegionB + 120 + round);
       issue(reader);
     end
     verify_all();
+  endtask
+
+  // Tree results and long fences keep their latency behind a short fence:
+  // a short fence overtakes a tree result and a long fence of its own slot,
+  // and a short and a long fence can return in the same cycle.
+  task automatic test_fence_kinds();
+    lop_t o;
+    int   start;
+    int   short_at;
+    int   long_at;
+    int   tree_at;
+    int   both_at;
+    for (int s = 0; s < SLOTS; s++) begin
+      short_at = -1;
+      long_at = -1;
+      tree_at = -1;
+      both_at = -1;
+
+      // tree result, then a long fence, then a short fence, all of slot s
+      o = mac_op();
+      o.slot = 2'(s);
+      o.acc = 4'(ACCS - 1);
+      o.wa0 = WADDR_W'(channel_word(0, 0, 6));
+      o.wa1 = WADDR_W'(channel_word(0, 0, 7));
+      o.mod_bcast = 1'b1;
+      o.mod_c = 12'd0;
+      o.dst_tree = 1'b1;
+      o.tree_tag = TREE_TAG_MR;
+      issue(o);
+      start = cycle;
+      fork
+        begin
+          o.dst_tree = 1'b0;
+          o.fence = 1'b1;
+          o.fence_long = 1'b1;
+          issue(o);
+          o.fence_long = 1'b0;
+          issue(o);
+
+          // another slot's short fence lands on the long one
+          idle(FenceLongLatency - FenceLatency - 2);
+          o.slot = 2'((s + 1) % SLOTS);
+          issue(o);
+          idle(1);
+        end
+        while (cycle < start + FenceLongLatency + 2) begin
+          @(negedge clk);
+          #3;
+          if (fence_valid && fence_slot == 2'(s) && short_at < 0) short_at = cycle;
+          if (fence_long_valid && fence_long_slot == 2'(s)) long_at = cycle;
+          if (tree_valid && tree_slot == 2'(s)) tree_at = cycle;
+          if (fence_valid && fence_long_valid && fence_slot != fence_long_slot) both_at = cycle;
+        end
+      join
+      expect_true(
+          short_at == start + 2 + FenceLatency && tree_at == start + TreeLatency &&
+                      long_at == start + 1 + FenceLongLatency && both_at == long_at,
+          $sformatf(
+          "slot %0d: short fence %0d, tree %0d, long fence %0d, both %0d",
+          s,
+          short_at - start,
+          tree_at - start,
+          long_at - start,
+          both_at - start
+          ));
+    end
+    drain();
   endtask
 
   // random operations with converter traffic on both ports
@@ -1210,8 +1343,9 @@ module tb_sjp_lane_array #(
     int   r;
     o = mac_op();
     r = $urandom_range(0, 99);
-    o.slot = 2'($urandom_range(0, 2));
+    o.slot = 2'($urandom_range(0, SLOTS - 1));
     o.fence = ($urandom_range(0, 99) < 5);
+    o.fence_long = $urandom_range(0, 1);
     o.check_clear = ($urandom_range(0, 99) < 8);
     o.all_lanes = ($urandom_range(0, 99) < 85);
     o.lane = 5'($urandom_range(0, LANES - 1));
@@ -1301,11 +1435,13 @@ module tb_sjp_lane_array #(
     fc_enable = 0;
     idle(3);
     expect_true(
-        fence_valid == 0 && tree_valid == 0 && check_fail == 0 && rc_rd_ready == 0 &&
+        fence_valid == 0 && fence_long_valid == 0 && tree_valid == 0 && check_fail == 0 &&
+                rc_rd_ready == 0 &&
                 fc_wr_ready == '0 && rc_rd_data_valid == 0,
         "outputs quiet in reset");
     // In-flight results may or may not have landed, so forget them.
     exp_fence.delete();
+    exp_fence_long.delete();
     exp_tree.delete();
     exp_check.delete();
     exp_pipe_write.delete();
@@ -1392,6 +1528,7 @@ module tb_sjp_lane_array #(
     expect_true(
         dut.WRITE_LATENCY == WriteLatency && dut.CHECK_LATENCY == CheckLatency &&
                 dut.TREE_LATENCY == TreeLatency && dut.FENCE_LATENCY == FenceLatency &&
+                dut.FENCE_LONG_LATENCY == FenceLongLatency &&
                 dut.RC_READ_LATENCY == RcReadLatency,
         "published latencies");
 
@@ -1408,14 +1545,15 @@ module tb_sjp_lane_array #(
     test_cram_zero();
     test_check();
     test_fence_and_latency();
+    test_fence_kinds();
     test_random(60, 200);
     test_reset();
     drain();
 
     $display("fc writes %0d accepted, %0d stalled; rc reads %0d accepted, %0d stalled", fc_accepts,
              fc_stalls, rc_accepts, rc_stalls);
-    $display("tree results %0d, fences %0d, failing checks %0d", tree_seen, fence_seen,
-             check_fail_seen);
+    $display("tree results %0d, short fences %0d, long fences %0d, failing checks %0d", tree_seen,
+             fence_seen, fence_long_seen, check_fail_seen);
     $display("words read with no expected value %0d, such tree results %0d", unknown_words,
              unknown_trees);
     expect_true(fc_stalls > 0 && rc_stalls > 0 && check_fail_seen > 0, "handshake coverage");

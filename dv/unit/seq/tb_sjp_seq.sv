@@ -17,7 +17,7 @@ module tb_sjp_seq;
   localparam WIDE = 4352;
   typedef bit [WIDE-1:0] wide_t;
   localparam longint TWO32 = 64'h1_0000_0000;
-  localparam SERVICE_SLOT = 2;
+  localparam int WriteLatency = 11;
 
   // clock and reset
   logic clk = 1'b0;
@@ -25,10 +25,10 @@ module tb_sjp_seq;
   always #5 clk = !clk;
 
   // sequencer ports
-  logic [1:0] job_prg_valid = 2'b00;
-  logic [2*PRG_W-1:0] job_prg_desc = '0;
-  wire [1:0] job_prg_ready;
-  wire [1:0] job_prg_done;
+  logic [JOB_SLOTS-1:0] job_prg_valid = '0;
+  logic [JOB_SLOTS*PRG_W-1:0] job_prg_desc = '0;
+  wire [JOB_SLOTS-1:0] job_prg_ready;
+  wire [JOB_SLOTS-1:0] job_prg_done;
   logic svc_prg_valid = 1'b0;
   logic [PRG_W-1:0] svc_prg_desc = '0;
   wire svc_prg_ready;
@@ -41,6 +41,8 @@ module tb_sjp_seq;
   wire [LOP_W-1:0] op;
   wire fence_valid;
   wire [1:0] fence_slot;
+  wire fence_long_valid;
+  wire [1:0] fence_long_slot;
   wire tree_valid;
   wire [1:0] tree_slot;
   wire tree_tag;
@@ -82,6 +84,8 @@ module tb_sjp_seq;
       .op(op),
       .fence_valid(fence_valid),
       .fence_slot(fence_slot),
+      .fence_long_valid(fence_long_valid),
+      .fence_long_slot(fence_long_slot),
       .tree_valid(tree_valid),
       .tree_slot(tree_slot),
       .tree_tag(tree_tag),
@@ -107,6 +111,8 @@ module tb_sjp_seq;
       .op(op),
       .fence_valid(fence_valid),
       .fence_slot(fence_slot),
+      .fence_long_valid(fence_long_valid),
+      .fence_long_slot(fence_long_slot),
       .tree_valid(tree_valid),
       .tree_slot(tree_slot),
       .tree_tag(tree_tag),
@@ -354,7 +360,6 @@ module tb_sjp_seq;
   endtask
 
   // vectors and keys known to the testbench
-  wide_t vector_value[NVEC];
   wide_t bank_n[BANKS];
   wide_t bank_r2[BANKS];
   int bank_class[BANKS];
@@ -390,7 +395,7 @@ module tb_sjp_seq;
     end
     flush_backdoor();
     rs_write(vec, value[31:0]);
-    vector_value[vec] = value;
+    set_vector(vec, value);
   endtask
 
   // bank constants C, B and an R2 vector for modulus n
@@ -459,16 +464,38 @@ module tb_sjp_seq;
     int x;
     int y;
     int z;
-    wide_t x_value;
-    wide_t y_value;
-    longint accept_time;
+    int id;
+    int x_version;
+    int y_version;
   } program_t;
 
+  // The hazard rules make programs take effect in the order the slots accept
+  // them. Every vector therefore names the version that the last accepted
+  // writer gives it, and a version gets its value when that writer is checked.
+  localparam int NoVersion = -1;
+  int vector_version[NVEC];
+  wide_t version_value[int];
+  int next_version = 0;
+
+  function automatic void set_vector(int vec, wide_t value);
+    vector_version[vec] = next_version;
+    version_value[next_version] = value;
+    next_version++;
+  endfunction
+
+  function automatic wide_t vector_now(int vec);
+    if (vector_version[vec] == NoVersion || !version_value.exists(vector_version[vec])) return '0;
+    return version_value[vector_version[vec]];
+  endfunction
+
+  program_t offered[SLOTS];
+  bit offer_taken[SLOTS];
   program_t running[SLOTS];
   int issue_count[SLOTS];
   longint start_cycle[SLOTS];
   longint done_cycle[SLOTS];
   longint first_issue_cycle[SLOTS];
+  longint last_issue_cycle[SLOTS];
   longint last_latency[SLOTS];
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -486,15 +513,38 @@ module tb_sjp_seq;
     return d;
   endfunction
 
-  function automatic wide_t operand_value(int src, int vec, int bank);
-    if (src == SRC_ONE) return 1;
-    if (src == SRC_BANK_R2) return bank_r2[bank];
-    return vector_value[vec];
-  endfunction
+  // Accepts in slot order, because of two accepts in one cycle the lower slot
+  // is the older.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        automatic bit valid = (s == SERVICE_SLOT) ? svc_prg_valid : job_prg_valid[s];
+        automatic bit ready = (s == SERVICE_SLOT) ? svc_prg_ready : job_prg_ready[s];
+        if (valid && ready) begin
+          automatic program_t p = offered[s];
+          p.id = next_version++;
+          p.x_version = (p.x_src == SRC_WRAM) ? vector_version[p.x] : NoVersion;
+          p.y_version = (p.y_src == SRC_WRAM) ? vector_version[p.y] : NoVersion;
+          vector_version[p.z] = p.id;
+          running[s] = p;
+          issue_count[s] = 0;
+          first_issue_cycle[s] = -1;
+          start_cycle[s] = cycle;
+          offer_taken[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // cycle watchdog: a program that never finishes fails the test
+  localparam int DoneLimit = 1_000_000;
 
   // hands a program to its slot, returns once accepted
   task automatic submit(program_t p);
+    int waited = 0;
     @(negedge clk);
+    offered[p.slot] = p;
+    offer_taken[p.slot] = 1'b0;
     if (p.slot == SERVICE_SLOT) begin
       svc_prg_valid = 1'b1;
       svc_prg_desc  = descriptor(p);
@@ -504,39 +554,34 @@ module tb_sjp_seq;
     end
     forever begin
       @(posedge clk);
-      if (p.slot == SERVICE_SLOT ? svc_prg_ready : job_prg_ready[p.slot]) break;
+      #1;
+      if (offer_taken[p.slot]) break;
+      waited++;
+      if (waited > DoneLimit) $fatal(1, "slot %0d: program not accepted", p.slot);
     end
-    p.accept_time = cycle;
-    running[p.slot] = p;
-    issue_count[p.slot] = 0;
-    first_issue_cycle[p.slot] = -1;
-    start_cycle[p.slot] = cycle;
     @(negedge clk);
     if (p.slot == SERVICE_SLOT) svc_prg_valid = 1'b0;
     else job_prg_valid[p.slot] = 1'b0;
   endtask
 
-  // Operands are taken when the program starts. By then every older writer of
-  // an input has finished, and no younger writer may overwrite it yet.
-  always @(posedge clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      if (dut_seq.slot_start[s]) begin
-        running[s].x_value = operand_value(running[s].x_src, running[s].x, running[s].bank);
-        running[s].y_value = operand_value(running[s].y_src, running[s].y, running[s].bank);
-      end
-    end
-  end
-
   // issue counts per slot
   always @(posedge clk) begin
     if (op_valid) begin
       automatic int s = int'(op[LOP_SLOT+:2]);
-      if (s < SLOTS) begin
-        issue_count[s]++;
-        if (first_issue_cycle[s] < 0) first_issue_cycle[s] = cycle;
-      end
+      issue_count[s]++;
+      last_issue_cycle[s] = cycle;
+      if (first_issue_cycle[s] < 0) first_issue_cycle[s] = cycle;
     end
   end
+
+  function automatic wide_t operand_value(int src, int version, int bank, string what);
+    if (src == SRC_ONE) return 1;
+    if (src == SRC_BANK_R2) return bank_r2[bank];
+    check(version != NoVersion && version_value.exists(version), $sformatf(
+          "%s read before its writer was checked", what));
+    if (version == NoVersion || !version_value.exists(version)) return '0;
+    return version_value[version];
+  endfunction
 
   // completion check of slot s
   task automatic finish(int s);
@@ -546,6 +591,8 @@ module tb_sjp_seq;
     wide_t z = 0;
     bit right_ok = 1'b1;
     bit range_ok = 1'b1;
+    wide_t x_value;
+    wide_t y_value;
     wide_t lhs;
     wide_t rhs;
     bit [31:0] z_r;
@@ -571,15 +618,17 @@ module tb_sjp_seq;
       if (residue != wide_mod(z, m)) right_ok = 1'b0;
     end
     z_r = rs_read(p.z);
+    x_value = operand_value(p.x_src, p.x_version, p.bank, $sformatf("slot %0d x", s));
+    y_value = operand_value(p.y_src, p.y_version, p.bank, $sformatf("slot %0d y", s));
     range_ok = (z < wide_mul_small(n, k + 2));
     lhs = mulmod_n(z, class_m[p.a], n);
-    rhs = mulmod_n(p.x_value, p.y_value, n);
+    rhs = mulmod_n(x_value, y_value, n);
     check(lhs == rhs, $sformatf("slot %0d class %0d: z*M != x*y mod N", s, p.a));
     check(range_ok, $sformatf("slot %0d class %0d: z not below (k+2)N", s, p.a));
     check(right_ok, $sformatf("slot %0d class %0d: right residues disagree", s, p.a));
     check(z_r == z[31:0], $sformatf(
           "slot %0d class %0d: redundant word %h, expected %h", s, p.a, z_r, z[31:0]));
-    vector_value[p.z] = z;
+    version_value[p.id] = z;
   endtask
 
   // done watcher
@@ -599,21 +648,18 @@ module tb_sjp_seq;
     end
   end
 
-  // cycle watchdog: a program that never finishes fails the test
-  localparam int DONE_LIMIT = 1_000_000;
-
   task automatic wait_done(int s);
     int waited = 0;
     while (!slot_finished[s]) begin
       @(posedge clk);
       waited++;
-      if (waited > DONE_LIMIT) $fatal(1, "slot %0d: program not done after %0d cycles", s, waited);
+      if (waited > DoneLimit) $fatal(1, "slot %0d: program not done after %0d cycles", s, waited);
     end
     slot_finished[s] = 1'b0;
   endtask
 
-  // one product, built and checked
-  task automatic run_product(int s, int a, int bank, int x_src, int y_src, int x, int y, int z);
+  function automatic program_t product(int s, int a, int bank, int x_src, int y_src, int x, int y,
+                                       int z);
     program_t p;
     p.slot = s;
     p.a = a;
@@ -623,8 +669,73 @@ module tb_sjp_seq;
     p.x = x;
     p.y = y;
     p.z = z;
-    submit(p);
+    p.id = NoVersion;
+    p.x_version = NoVersion;
+    p.y_version = NoVersion;
+    return p;
+  endfunction
+
+  // one product, built and checked
+  task automatic run_product(int s, int a, int bank, int x_src, int y_src, int x, int y, int z);
+    submit(product(s, a, bank, x_src, y_src, x, y, z));
     wait_done(s);
+  endtask
+
+  // Streams share the job slots as the context manager does: a free slot
+  // takes the next product in the order the streams asked, and stays with it
+  // until it is done.
+  bit slot_claimed[JOB_SLOTS];
+  int ticket_next = 0;
+  int ticket_served = 0;
+
+  task automatic claim_job_slot(output int s);
+    int waited = 0;
+    int ticket = ticket_next++;
+    forever begin
+      if (ticket == ticket_served) begin
+        for (int j = 0; j < JOB_SLOTS; j++) begin
+          if (!slot_claimed[j]) begin
+            slot_claimed[j] = 1'b1;
+            ticket_served++;
+            s = j;
+            return;
+          end
+        end
+      end
+      @(negedge clk);
+      waited++;
+      if (waited > DoneLimit) $fatal(1, "no job slot freed");
+    end
+  endtask
+
+  task automatic run_product_any(int a, int bank, int x, int y, int z);
+    int s;
+    claim_job_slot(s);
+    run_product(s, a, bank, SRC_WRAM, SRC_WRAM, x, y, z);
+    slot_claimed[s] = 1'b0;
+  endtask
+
+  // submits without waiting for the result, the slot is freed when done
+  task automatic start_product_any(int a, int bank, int x, int y, int z);
+    int s;
+    claim_job_slot(s);
+    submit(product(s, a, bank, SRC_WRAM, SRC_WRAM, x, y, z));
+    fork
+      begin
+        automatic int slot = s;
+        wait_done(slot);
+        slot_claimed[slot] = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic wait_job_slots_free();
+    int waited = 0;
+    while (slot_claimed.or() != 1'b0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > DoneLimit) $fatal(1, "job slots not freed");
+    end
   endtask
 
   // check unit and lane array errors
@@ -638,6 +749,54 @@ module tb_sjp_seq;
   // lane utilization windows
   longint busy_cycles = 0;
   always @(posedge clk) if (op_valid) busy_cycles <= busy_cycles + 1;
+
+  // Barrier timing. An operation of a step that waits for its fences may
+  // issue WRITE_LATENCY cycles after the slot's last short-fenced operation,
+  // and not earlier. A tree result may still be missing once the fences are
+  // back, which the small build's class 1 shows.
+  longint last_short_fence[SLOTS];
+  int fence_gap_min = 1_000_000;
+  int fence_gap_early = 0;
+  int tree_after_fence[1:CLASSES];
+
+  always @(posedge clk) begin
+    if (rst_n && op_valid && op[LOP_FENCE] && !op[LOP_FENCE_LONG])
+      last_short_fence[int'(op[LOP_SLOT+:2])] = cycle;
+  end
+
+  genvar slot_g;
+  generate
+    for (slot_g = 0; slot_g < SLOTS; slot_g = slot_g + 1) begin : g_barrier
+      wire [4:0] state = dut_seq.g_slot[slot_g].u_slot.seq_state;
+      wire waits_fence = (state == dut_seq.g_slot[slot_g].u_slot.S_MU) ||
+          (state == dut_seq.g_slot[slot_g].u_slot.S_E1T) ||
+          (state == dut_seq.g_slot[slot_g].u_slot.S_E1M) ||
+          (state == dut_seq.g_slot[slot_g].u_slot.S_E1O) ||
+          (state == dut_seq.g_slot[slot_g].u_slot.S_XB) ||
+          (state == dut_seq.g_slot[slot_g].u_slot.S_E2T) ||
+          (state == dut_seq.g_slot[slot_g].u_slot.S_E2M) ||
+          (state == dut_seq.g_slot[slot_g].u_slot.S_E2O) ||
+          (state == dut_seq.g_slot[slot_g].u_slot.S_ZT);
+      wire fences_back = dut_seq.g_slot[slot_g].u_slot.fences_clear;
+      wire tail_missing = ((state == dut_seq.g_slot[slot_g].u_slot.S_XB) ||
+                           (state == dut_seq.g_slot[slot_g].u_slot.S_ZT)) &&
+          !dut_seq.g_slot[slot_g].u_slot.seq_tail_valid;
+      wire q_missing = (state == dut_seq.g_slot[slot_g].u_slot.S_ZQ) && !dut_seq.rs_q_valid[slot_g];
+
+      always @(posedge clk) begin
+        if (rst_n && dut_seq.slot_grant[slot_g] && waits_fence) begin
+          automatic int gap = int'(cycle + 1 - last_short_fence[slot_g]);
+          if (gap < fence_gap_min) fence_gap_min = gap;
+          if (gap < WriteLatency) begin
+            fence_gap_early++;
+            $display("FAIL %0t: slot %0d issued %0d cycles after its fence", $time, slot_g, gap);
+          end
+        end
+        if (rst_n && fences_back && (tail_missing || q_missing))
+          tree_after_fence[running[slot_g].a]++;
+      end
+    end
+  endgenerate
 
   // tests
   task automatic fresh_operands(int a, int bank, int first_vec, int count);
@@ -657,13 +816,22 @@ module tb_sjp_seq;
         int bank = t % BANKS;
         new_key(bank, a, t == RANDOM_PER_CLASS);
         fresh_operands(a, bank, 0, 2);
-        run_product(t % 2, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 2);
+        run_product(t % JOB_SLOTS, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 2);
         // chained: previous result as an input
-        run_product((t + 1) % 2, a, bank, SRC_WRAM, SRC_WRAM, 2, 1, 3);
+        run_product((t + 1) % JOB_SLOTS, a, bank, SRC_WRAM, SRC_WRAM, 2, 1, 3);
       end
-      $display("class %0d: single-slot latency %0d cycles, %0d issues", a, last_latency[0],
-               issue_count[0]);
+      $display("class %0d: single-slot latency %0d cycles, %0d issues", a,
+               last_latency[RANDOM_PER_CLASS%JOB_SLOTS], issue_count[RANDOM_PER_CLASS%JOB_SLOTS]);
     end
+    $display("fence to dependent issue: at least %0d cycles", fence_gap_min);
+    check(fence_gap_min == WriteLatency, $sformatf(
+          "dependent operation %0d cycles after its fence, expected %0d at best",
+          fence_gap_min,
+          WriteLatency
+          ));
+    $display("class 1: %0d slot cycles waiting for a tree result after the short fences",
+             tree_after_fence[1]);
+    if (LANES == 8) check(tree_after_fence[1] > 0, "no tree result arrived after a short fence");
   endtask
 
   task automatic test_sources();
@@ -672,23 +840,23 @@ module tb_sjp_seq;
     fresh_operands(a, 3, 8, 2);
 
     // redundant words through the converter and key setup ports, both at once
-    rs_write(9, ~vector_value[9][31:0]);
+    rs_write(9, ~vector_now(9) [31:0]);
     rs_write(RS_BANK_BASE + 3 * BANK_SCALARS + BS_N, ~bank_n[3][31:0]);
     fork
-      rs_port_write(1'b0, 9, vector_value[9][31:0]);
+      rs_port_write(1'b0, 9, vector_now(9) [31:0]);
       rs_port_write(1'b1, RS_BANK_BASE + 3 * BANK_SCALARS + BS_N, bank_n[3][31:0]);
     join
     @(negedge clk);
-    check(rs_read(9) == vector_value[9][31:0], "converter write to the redundant store lost");
+    check(rs_read(9) == vector_now(9) [31:0], "converter write to the redundant store lost");
     check(rs_read(RS_BANK_BASE + 3 * BANK_SCALARS + BS_N) == bank_n[3][31:0],
           "key setup write to the redundant store lost");
 
     run_product(0, a, 3, SRC_WRAM, SRC_WRAM, 8, 8, 10);  // square
     run_product(1, a, 3, SRC_WRAM, SRC_WRAM, 8, 9, 8);  // in place
-    run_product(0, a, 3, SRC_BANK_R2, SRC_WRAM, 0, 9, 11);
-    run_product(1, a, 3, SRC_WRAM, SRC_BANK_R2, 9, 0, 12);
-    run_product(0, a, 3, SRC_WRAM, SRC_ONE, 9, 0, 13);
-    run_product(1, a, 3, SRC_ONE, SRC_BANK_R2, 0, 0, 14);
+    run_product(2, a, 3, SRC_BANK_R2, SRC_WRAM, 0, 9, 11);
+    run_product(0, a, 3, SRC_WRAM, SRC_BANK_R2, 9, 0, 12);
+    run_product(1, a, 3, SRC_WRAM, SRC_ONE, 9, 0, 13);
+    run_product(2, a, 3, SRC_ONE, SRC_BANK_R2, 0, 0, 14);
     run_product(0, a, 3, SRC_ONE, SRC_ONE, 0, 0, 15);
     run_product(SERVICE_SLOT, a, 3, SRC_WRAM, SRC_WRAM, 9, 11, 12);
   endtask
@@ -713,7 +881,7 @@ module tb_sjp_seq;
     else fc_rs_valid = 1'b0;
   endtask
 
-  // two products in the two job slots and one in the service slot
+  // three products in the job slots and one in the service slot
   task automatic test_interleaved();
     for (int a = 1; a <= CLASSES; a++) begin
       new_key(4, a, 1'b0);
@@ -725,6 +893,7 @@ module tb_sjp_seq;
       fork
         run_product(0, a, 4, SRC_WRAM, SRC_WRAM, 16, 17, 18);
         run_product(1, a, 5, SRC_WRAM, SRC_WRAM, 24, 25, 26);
+        run_product(2, a, 4, SRC_WRAM, SRC_WRAM, 17, 17, 19);
         run_product(SERVICE_SLOT, a, 5, SRC_WRAM, SRC_WRAM, 25, 25, 27);
       join
       // a ready service operation gets at least 3/8 of the cycles
@@ -740,13 +909,13 @@ module tb_sjp_seq;
   int service_ready_cycles = 0;
   int service_grant_cycles = 0;
   always @(posedge clk) begin
-    if (dut_seq.slot_op_ready[SERVICE_SLOT] && (dut_seq.slot_op_ready[0] || dut_seq.slot_op_ready[1])) begin
+    if (dut_seq.slot_op_ready[SERVICE_SLOT] && (|dut_seq.slot_op_ready[JOB_SLOTS-1:0])) begin
       service_ready_cycles <= service_ready_cycles + 1;
       if (dut_seq.slot_grant[SERVICE_SLOT]) service_grant_cycles <= service_grant_cycles + 1;
     end
   end
 
-  // random programs on all three slots over a small vector pool, so that
+  // random programs on all four slots over a small vector pool, so that
   // every kind of hazard comes up
   task automatic random_programs(int s, int a, int bank, int count);
     for (int i = 0; i < count; i++) begin
@@ -764,7 +933,7 @@ module tb_sjp_seq;
 
   int hazard_wait_cycles = 0;
   always @(posedge clk)
-    if (dut_seq.hazard_found != '0)
+    if ((dut_seq.hazard_found & dut_seq.slot_busy) != '0)
       hazard_wait_cycles <= hazard_wait_cycles + 1;
 
   task automatic test_random();
@@ -775,6 +944,7 @@ module tb_sjp_seq;
       fork
         random_programs(0, a, 1, 8);
         random_programs(1, a, 1, 8);
+        random_programs(2, a, 1, 8);
         random_programs(SERVICE_SLOT, a, 1, 4);
       join
     end
@@ -782,92 +952,131 @@ module tb_sjp_seq;
     check(hazard_wait_cycles > waits, "random programs met no hazard");
   endtask
 
-  // reset in mid-traffic, then a product submitted in the first cycle after it
+  // reset in mid-traffic, then products submitted in the first cycle after it
   task automatic test_reset();
     int a = 1;
     new_key(2, a, 1'b0);
     fresh_operands(a, 2, 0, 2);
     fork
-      begin
-        program_t p;
-        p.slot = 0;
-        p.a = a;
-        p.bank = 2;
-        p.x_src = SRC_WRAM;
-        p.y_src = SRC_WRAM;
-        p.x = 0;
-        p.y = 1;
-        p.z = 2;
-        submit(p);
-      end
-      begin
-        program_t p;
-        p.slot = 1;
-        p.a = a;
-        p.bank = 2;
-        p.x_src = SRC_WRAM;
-        p.y_src = SRC_WRAM;
-        p.x = 1;
-        p.y = 1;
-        p.z = 3;
-        submit(p);
-      end
+      submit(product(0, a, 2, SRC_WRAM, SRC_WRAM, 0, 1, 2));
+      submit(product(1, a, 2, SRC_WRAM, SRC_WRAM, 1, 1, 3));
+      submit(product(2, a, 2, SRC_WRAM, SRC_WRAM, 0, 0, 4));
     join
     repeat (60) @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
-    check(job_prg_done == 2'b00 && !svc_prg_done && !op_valid, "outputs active in reset");
+    check(job_prg_done == '0 && !svc_prg_done && !op_valid, "outputs active in reset");
+
+    // the vectors of the lost programs hold no known value
+    for (int v = 0; v < NVEC; v++)
+      if (vector_version[v] != NoVersion && !version_value.exists(vector_version[v]))
+        vector_version[v] = NoVersion;
     rst_n = 1'b1;
     fork
       run_product(0, a, 2, SRC_WRAM, SRC_WRAM, 0, 1, 2);
       run_product(1, a, 2, SRC_WRAM, SRC_WRAM, 1, 1, 3);
+      run_product(2, a, 2, SRC_WRAM, SRC_WRAM, 0, 0, 4);
     join
   endtask
 
-  // a program reading another slot's output waits for it
+  // The consumer leaves its hazard wait in time to issue exactly in the write
+  // cycle of the producer's last result.
+  function automatic void check_follows(int consumer, int producer, string what);
+    longint gap = first_issue_cycle[consumer] - last_issue_cycle[producer];
+    check(gap == WriteLatency, $sformatf(
+          "%s: slot %0d issued %0d cycles after slot %0d, expected %0d",
+          what,
+          consumer,
+          gap,
+          producer,
+          WriteLatency
+          ));
+  endfunction
+
+  function automatic void check_after(int consumer, int producer, string what);
+    longint gap = first_issue_cycle[consumer] - last_issue_cycle[producer];
+    check(gap >= WriteLatency, $sformatf(
+          "%s: slot %0d issued %0d cycles after slot %0d", what, consumer, gap, producer));
+  endfunction
+
+  // programs reading or writing another slot's vectors wait for it
   task automatic test_hazards();
     int a = 1;
     new_key(6, a, 1'b0);
     fresh_operands(a, 6, 0, 3);
 
-    // read after write
+    // read after write along all three job slots
     fork
       run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 0, 1, 3);
       begin
         @(negedge clk);
         run_product(1, a, 6, SRC_WRAM, SRC_WRAM, 3, 2, 4);
       end
-    join
-    check(first_issue_cycle[1] > done_cycle[0], "read after write: consumer issued early");
-
-    // write after write
-    fork
-      run_product(1, a, 6, SRC_WRAM, SRC_WRAM, 0, 1, 5);
       begin
-        @(negedge clk);
-        run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 2, 2, 5);
+        repeat (2) @(negedge clk);
+        run_product(2, a, 6, SRC_WRAM, SRC_WRAM, 2, 4, 5);
       end
     join
-    check(first_issue_cycle[0] > done_cycle[1], "write after write: second writer issued early");
+    check_follows(1, 0, "read after write");
+    check_follows(2, 1, "read after write");
+
+    // write after write, with an independent program in between
+    fork
+      run_product(2, a, 6, SRC_WRAM, SRC_WRAM, 0, 1, 6);
+      begin
+        @(negedge clk);
+        run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 1, 2, 7);
+      end
+      begin
+        repeat (2) @(negedge clk);
+        run_product(1, a, 6, SRC_WRAM, SRC_WRAM, 2, 2, 6);
+      end
+    join
+    check_after(1, 2, "write after write");
+    check(first_issue_cycle[0] < last_issue_cycle[2], "independent program waited");
 
     // write after read: the younger overwrites an input of the older
     fork
-      run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 0, 1, 6);
+      run_product(1, a, 6, SRC_WRAM, SRC_WRAM, 0, 1, 8);
       begin
         @(negedge clk);
-        run_product(1, a, 6, SRC_WRAM, SRC_WRAM, 2, 2, 1);
+        run_product(2, a, 6, SRC_WRAM, SRC_WRAM, 2, 2, 1);
       end
     join
+    check(first_issue_cycle[2] < last_issue_cycle[1], "write after read waited to the end");
 
-    // the service slot against a job
+    // the service slot as producer and as consumer of job slots
     fork
       run_product(SERVICE_SLOT, a, 6, SRC_WRAM, SRC_WRAM, 1, 2, 7);
       begin
         @(negedge clk);
-        run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 7, 7, 8);
+        run_product(2, a, 6, SRC_WRAM, SRC_WRAM, 7, 7, 8);
       end
     join
-    check(first_issue_cycle[0] > done_cycle[SERVICE_SLOT], "service producer: consumer early");
+    check_follows(2, SERVICE_SLOT, "service producer");
+    fork
+      run_product(1, a, 6, SRC_WRAM, SRC_WRAM, 8, 8, 9);
+      begin
+        @(negedge clk);
+        run_product(SERVICE_SLOT, a, 6, SRC_WRAM, SRC_WRAM, 9, 0, 10);
+      end
+    join
+    check_follows(SERVICE_SLOT, 1, "service consumer");
+
+    // A job and a service program accepted in one cycle: the job is older, so
+    // the service program waits for the vector that the job writes. A third
+    // program reads the service result.
+    fork
+      run_product(0, a, 6, SRC_WRAM, SRC_WRAM, 9, 10, 11);
+      run_product(SERVICE_SLOT, a, 6, SRC_WRAM, SRC_WRAM, 11, 1, 12);
+      begin
+        @(negedge clk);
+        run_product(2, a, 6, SRC_WRAM, SRC_WRAM, 12, 12, 13);
+      end
+    join
+    check(start_cycle[0] == start_cycle[SERVICE_SLOT], "job and service accepted apart");
+    check_follows(SERVICE_SLOT, 0, "accepted together");
+    check_follows(2, SERVICE_SLOT, "after the service slot");
   endtask
 
   // raw service operations and their fence
@@ -891,7 +1100,82 @@ module tb_sjp_seq;
     check(fences == 1, $sformatf("raw service fence pulsed %0d times", fences));
   endtask
 
-  // back to back on one slot, and a stream over both slots
+  // fence events of the service slot
+  longint service_short_first = -1;
+  longint service_long_at = -1;
+  int service_fences = 0;
+  int raw_with_program = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (fence_valid && fence_slot == SERVICE_SLOT && service_short_first < 0)
+        service_short_first = cycle;
+      if (fence_long_valid && fence_long_slot == SERVICE_SLOT) service_long_at = cycle;
+      if (svc_fence) service_fences++;
+      if (svc_op_ready && svc_prg_valid && svc_prg_ready) raw_with_program++;
+    end
+  end
+
+  // A raw operation with a long fence and a service program accepted in the
+  // same cycle. The program's first short fence returns before the long one.
+  task automatic test_service_overtake();
+    int a = 1;
+    longint raw_issue;
+    new_key(2, a, 1'b0);
+    fresh_operands(a, 2, 4, 2);
+    service_short_first = -1;
+    service_long_at = -1;
+    service_fences = 0;
+    raw_with_program = 0;
+    @(negedge clk);
+    svc_op = '0;
+    svc_op[LOP_KIND+:2] = LOP_KIND_MAC;
+    svc_op[LOP_CLEAR] = 1'b1;
+    svc_op[LOP_LAST] = 1'b1;
+    svc_op[LOP_FENCE] = 1'b1;
+    svc_op[LOP_ALL_LANES] = 1'b1;
+    svc_op[LOP_SEL_A+:2] = SEL_A_BUS;
+    svc_op[LOP_SEL_B+:2] = SEL_B_ONE;
+    svc_op[LOP_BUS+:32] = 32'd1;
+    svc_op[LOP_MOD_BCAST] = 1'b1;
+    svc_op[LOP_DST_WRAM] = 1'b1;
+    svc_op[LOP_WD+:WADDR_W] = WADDR_W'(VEC_SETUP_BASE * VEC_WORDS);
+    svc_op_valid = 1'b1;
+    offered[SERVICE_SLOT] = product(SERVICE_SLOT, a, 2, SRC_WRAM, SRC_WRAM, 4, 5, 6);
+    offer_taken[SERVICE_SLOT] = 1'b0;
+    svc_prg_valid = 1'b1;
+    svc_prg_desc = descriptor(offered[SERVICE_SLOT]);
+    @(posedge clk);
+    #1;
+    raw_issue = cycle;
+    @(negedge clk);
+    svc_op_valid  = 1'b0;
+    svc_prg_valid = 1'b0;
+    check(raw_with_program == 1 && offer_taken[SERVICE_SLOT],
+          "raw operation and service program not taken in one cycle");
+    wait_done(SERVICE_SLOT);
+    repeat (30) @(negedge clk);
+    $display("service slot: raw long fence back at +%0d, program's first short fence at +%0d",
+             service_long_at - raw_issue, service_short_first - raw_issue);
+    check(service_short_first > 0 && service_short_first < service_long_at,
+          "short fence of the service program did not overtake the raw long fence");
+    check(service_long_at - raw_issue == dut_lanes.FENCE_LONG_LATENCY,
+          "raw long fence at the wrong cycle");
+    check(service_fences == 1, $sformatf("key setup fence pulsed %0d times", service_fences));
+  endtask
+
+  // Ladder steps: both products of a step read both results of the step
+  // before, and products are offered in program order to any free job slot.
+  task automatic ladder(int a, int bank, int steps, int first_vec);
+    for (int n = 0; n < steps; n++) begin
+      int from = first_vec + 2 * (n % 2);
+      int to = first_vec + 2 * ((n + 1) % 2);
+      start_product_any(a, bank, from, from + 1, to);
+      start_product_any(a, bank, from + 1, from, to + 1);
+    end
+    wait_job_slots_free();
+  endtask
+
+  // back to back on one slot, and streams over two, three and four slots
   task automatic measure(int a);
     longint t0, t1;
     longint busy0;
@@ -923,6 +1207,52 @@ module tb_sjp_seq;
       check(issue_count[0] <= 296, $sformatf("issue cycles %0d above 296", issue_count[0]));
       check((t1 - t0) / (2 * products) <= 340, "two-slot product interval above 340 cycles");
     end
+
+    // three slots, independent streams
+    t0 = cycle;
+    busy0 = busy_cycles;
+    fork
+      for (int i = 0; i < products; i++)
+      run_product(0, a, 7, SRC_WRAM, SRC_WRAM, 16, 17, 24 + i % 2);
+      for (int i = 0; i < products; i++)
+      run_product(1, a, 7, SRC_WRAM, SRC_WRAM, 18, 19, 26 + i % 2);
+      for (int i = 0; i < products; i++)
+      run_product(2, a, 7, SRC_WRAM, SRC_WRAM, 20, 21, 28 + i % 2);
+    join
+    t1 = cycle;
+    $display(
+        "MEASURE class %0d: three slots, %0d products, %0d cycles per product, lanes busy %0d%%",
+        a, 3 * products, (t1 - t0) / (3 * products), 100 * (busy_cycles - busy0) / (t1 - t0));
+
+    // four independent streams share the three job slots, as the two ladders
+    // of a CRT operation do
+    if (a == 1) begin
+      t0 = cycle;
+      busy0 = busy_cycles;
+      fork
+        for (int i = 0; i < products; i++) run_product_any(a, 7, 16, 17, 24 + i % 2);
+        for (int i = 0; i < products; i++) run_product_any(a, 7, 18, 19, 26 + i % 2);
+        for (int i = 0; i < products; i++) run_product_any(a, 7, 20, 21, 28 + i % 2);
+        for (int i = 0; i < products; i++) run_product_any(a, 7, 22, 23, 30 + i % 2);
+      join
+      t1 = cycle;
+      $display(
+          "MEASURE class %0d: four streams over three job slots, %0d products, %0d cycles per product, lanes busy %0d%%",
+          a, 4 * products, (t1 - t0) / (4 * products), 100 * (busy_cycles - busy0) / (t1 - t0));
+    end
+
+    // ladder, two dependent products per step
+    if (a == 2) begin
+      int steps = 8;
+      fresh_operands(a, 7, 0, 2);
+      t0 = cycle;
+      busy0 = busy_cycles;
+      ladder(a, 7, steps, 0);
+      t1 = cycle;
+      $display(
+          "MEASURE class %0d: ladder, %0d steps of two dependent products, %0d cycles per product, lanes busy %0d%%",
+          a, steps, (t1 - t0) / (2 * steps), 100 * (busy_cycles - busy0) / (t1 - t0));
+    end
   endtask
 
   initial begin
@@ -931,6 +1261,9 @@ module tb_sjp_seq;
     void'($urandom(seed));
     $display("seed %0d, first draw %h", seed, $urandom);
     for (int s = 0; s <= SLOTS; s++) read_go[s] = 1'b0;
+    for (int v = 0; v < NVEC; v++) vector_version[v] = NoVersion;
+    for (int s = 0; s < SLOTS; s++) last_short_fence[s] = 0;
+    for (int a = 1; a <= CLASSES; a++) tree_after_fence[a] = 0;
     build_class_constants();
     build_cram_image();
     repeat (3) @(negedge clk);
@@ -947,10 +1280,12 @@ module tb_sjp_seq;
     test_hazards();
     test_random();
     test_raw_service();
+    test_service_overtake();
     test_reset();
     for (int a = 1; a <= CLASSES && a <= 4; a++) measure(a);
 
     repeat (50) @(negedge clk);
+    check(fence_gap_early == 0, "operations issued before their fences allowed");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "sequencer unit test failed");
     $finish;
