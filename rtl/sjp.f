@@ -22,6 +22,7 @@ keys/sjp_keystore.v
 keys/sjp_keysetup_fermat.v
 keys/sjp_keysetup_table.v
 keys/sjp_keysetup_fetch.v
+keys/sjp_keysetup_load_ops.v
 keys/sjp_keysetup_load.v
 keys/sjp_keysetup.v
 exp/sjp_rr_arbiter.v

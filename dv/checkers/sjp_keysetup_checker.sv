@@ -170,6 +170,11 @@ module sjp_keysetup_checker #(
   a_program_after_fences :
   assert property (@(posedge clk) disable iff (!rst_n) svc_prg_valid |-> fences_open == 2'd0);
 
+  // every raw op names the service slot
+  a_service_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      svc_op_valid |-> op[LOP_SLOT+:2] == SERVICE_SLOT[1:0]);
+
   // fences
   a_fence_expected :
   assert property (@(posedge clk) disable iff (!rst_n) svc_fence |-> fences_open != 2'd0);

@@ -38,7 +38,6 @@ module sjp_ctx_lane_arb (
   input [1:0] job_prg_ready;
   input [1:0] job_prg_done;
 
-  localparam JOB_SLOTS = 2;
   localparam [1:0] SLOT_IDLE = 2'd0;
   localparam [1:0] SLOT_OFFER = 2'd1;
   localparam [1:0] SLOT_BUSY = 2'd2;

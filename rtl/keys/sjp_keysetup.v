@@ -300,7 +300,7 @@ module sjp_keysetup (
 
   always @(*) begin
     zero_op = {LOP_W{1'b0}};
-    zero_op[LOP_SLOT+:2] = 2'd2;
+    zero_op[LOP_SLOT+:2] = SERVICE_SLOT[1:0];
     zero_op[LOP_KIND+:2] = LOP_KIND_CWRITE;
     zero_op[LOP_ALL_LANES] = 1'b1;
     zero_op[LOP_FENCE] = zero_cram_last;

@@ -164,7 +164,7 @@ module sjp_keysetup_fermat #(
   // op word
   always @* begin
     fm_op = {LOP_W{1'b0}};
-    fm_op[LOP_SLOT+:2] = 2'd2;
+    fm_op[LOP_SLOT+:2] = SERVICE_SLOT[1:0];
     fm_op[LOP_KIND+:2] = LOP_KIND_MAC;
     fm_op[LOP_CLEAR] = 1'b1;
     fm_op[LOP_LAST] = 1'b1;

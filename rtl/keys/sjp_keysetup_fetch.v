@@ -1,7 +1,8 @@
 // Key blob fetch for a load: one AXI read request, every beat written into the
-// key store through a one-word holding register. We keep the header fields and
-// e of the header request and look at N as it passes. On stop the request is
-// still completed, but returning beats are dropped and nothing more is written.
+// key store through a one-word holding register. We keep and check the header
+// fields and e of the header request, and look at N as it passes. On stop the
+// request is still completed, but returning beats are dropped and nothing more
+// is written.
 module sjp_keysetup_fetch (
     clk,
     rst_n,
@@ -16,9 +17,10 @@ module sjp_keysetup_fetch (
     ft_quiet,
     ft_bus_error,
     ft_size_bits,
-    ft_key_type,
     ft_ebits,
     ft_e,
+    ft_header_ok,
+    ft_size_class,
     ft_n_odd,
     ft_n_above_one,
     rd_req_valid,
@@ -60,9 +62,10 @@ module sjp_keysetup_fetch (
   output ft_quiet;
   output reg ft_bus_error;
   output reg [15:0] ft_size_bits;
-  output reg [7:0] ft_key_type;
   output reg [7:0] ft_ebits;
   output reg [63:0] ft_e;
+  output ft_header_ok;
+  output [CLASS_W-1:0] ft_size_class;
   output reg ft_n_odd;
   output reg ft_n_above_one;
 
@@ -86,6 +89,8 @@ module sjp_keysetup_fetch (
   input ks_req_ready;
 
   localparam BEAT_W = WORDS_W + 1;
+  localparam CLASS_SHIFT = $clog2(32 * LANES);
+  localparam [15:0] MIN_BITS = 16'd1024;
 
   reg active;
   reg body;
@@ -94,6 +99,7 @@ module sjp_keysetup_fetch (
   reg hold_valid;
   reg [KS_ADDR_W-1:0] hold_addr;
   reg [63:0] hold_data;
+  reg [7:0] key_type;
 
   wire req_accept = rd_req_valid && rd_req_ready;
   wire beat_accept = rd_data_valid && rd_data_ready;
@@ -104,11 +110,24 @@ module sjp_keysetup_fetch (
 
   assign ft_quiet = !rd_req_valid && (beats_left == {BEAT_W{1'b0}}) && !hold_valid;
 
+  // header checks
+  wire [6:0] e_shift = ft_ebits[6:0] - 7'd1;
+  wire [63:0] e_top = ft_e >> e_shift;
+  wire size_ok = (ft_size_bits[8:0] == 9'd0) && (ft_size_bits >= MIN_BITS) &&
+      (ft_size_bits <= MAX_BITS[15:0]);
+  wire ebits_ok = (ft_ebits != 8'd0) && (ft_ebits <= 8'd64) && (e_top == 64'd1);
+  assign ft_header_ok = size_ok && (key_type == KEY_TYPE_PUBLIC) && ebits_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the bits of the rounded-up quotient are taken
+  wire [15:0] class_round = ft_size_bits + (16'd32 * LANES[15:0]) - 16'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign ft_size_class = class_round[CLASS_SHIFT+:CLASS_W];
+
   // key store writes, blocked at once on stop
-  assign ks_req_valid = hold_valid && !ft_stop;
-  assign ks_req_write = 1'b1;
-  assign ks_req_addr = hold_addr;
-  assign ks_req_wdata = hold_data;
+  assign ks_req_valid  = hold_valid && !ft_stop;
+  assign ks_req_write  = 1'b1;
+  assign ks_req_addr   = hold_addr;
+  assign ks_req_wdata  = hold_data;
   assign rd_data_ready = !hold_valid || ft_stop;
 
   // request and beat count
@@ -149,7 +168,7 @@ module sjp_keysetup_fetch (
       hold_data <= 64'd0;
       ft_bus_error <= 1'b0;
       ft_size_bits <= 16'd0;
-      ft_key_type <= 8'd0;
+      key_type <= 8'd0;
       ft_ebits <= 8'd0;
       ft_e <= 64'd0;
       ft_n_odd <= 1'b0;
@@ -174,7 +193,7 @@ module sjp_keysetup_fetch (
             hold_addr <= ft_ks_base + KS_HEADER[KS_ADDR_W-1:0] + beat_offset;
             if (beat == {BEAT_W{1'b0}}) begin
               ft_size_bits <= rd_data[15:0];
-              ft_key_type <= rd_data[23:16];
+              key_type <= rd_data[23:16];
               ft_ebits <= rd_data[39:32];
             end else begin
               ft_e <= rd_data;

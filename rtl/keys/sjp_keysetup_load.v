@@ -4,6 +4,7 @@
 // check the bank (N times its inverse, and a round trip of 3 through
 // Montgomery form). The engine reports finish only once every read, conversion,
 // program and lane op it started has drained, so the caller may zeroize at once.
+// The words of each step are formed in sjp_keysetup_load_ops.
 module sjp_keysetup_load (
     clk,
     rst_n,
@@ -115,11 +116,11 @@ module sjp_keysetup_load (
   input fc_bus_error;
 
   output ld_op_valid;
-  output reg [LOP_W-1:0] ld_op;
+  output [LOP_W-1:0] ld_op;
   input ld_op_ready;
   input ld_fence;
   output ld_prg_valid;
-  output reg [PRG_W-1:0] ld_prg_desc;
+  output [PRG_W-1:0] ld_prg_desc;
   input ld_prg_ready;
   input ld_prg_done;
   output ld_rs_valid;
@@ -128,22 +129,6 @@ module sjp_keysetup_load (
   input ld_rs_ready;
   input ld_check_fail;
 
-  // setup vectors
-  localparam integer VEC_N_ID = VEC_SETUP_BASE;
-  localparam integer VEC_R2_ID = VEC_SETUP_BASE + 1;
-  localparam integer VEC_NINV_ID = VEC_SETUP_BASE + 2;
-  localparam integer VEC_TEST_ID = VEC_SETUP_BASE + 3;
-  localparam integer VEC_ENTER_ID = VEC_SETUP_BASE + 4;
-  localparam integer VEC_LEAVE_ID = VEC_SETUP_BASE + 5;
-  localparam [VEC_W-1:0] VEC_N = VEC_N_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_R2 = VEC_R2_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_NINV = VEC_NINV_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_TEST = VEC_TEST_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_ENTER = VEC_ENTER_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_LEAVE = VEC_LEAVE_ID[VEC_W-1:0];
-  localparam [31:0] TEST_VALUE = 32'd3;
-  localparam CLASS_SHIFT = $clog2(32 * LANES);
-  localparam [15:0] MIN_BITS = 16'd1024;
   localparam CLASS_STRIDE = 5 * ROWS;
 
   localparam [4:0] ST_IDLE = 5'd0;
@@ -174,12 +159,7 @@ module sjp_keysetup_load (
   localparam [4:0] ST_FINISH = 5'd25;
   localparam [4:0] ST_PRG_WAIT = 5'd26;
 
-  // constant kinds in write order, the R2 pair last
-  localparam [2:0] CONST_C = 3'd0;
-  localparam [2:0] CONST_B = 3'd1;
-  localparam [2:0] CONST_NINV = 3'd2;
-  localparam [2:0] CONST_R2_LEFT = 3'd3;
-  localparam [2:0] CONST_R2_RIGHT = 3'd4;
+  localparam [2:0] CONST_FIRST = 3'd0;
 
   reg [4:0] state;
   reg [4:0] resume;
@@ -211,9 +191,13 @@ module sjp_keysetup_load (
   wire fetch_done;
   wire fetch_quiet;
   wire bus_failed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a header that passes has a whole number of words and e of at most 64 bits
   wire [15:0] size_bits;
-  wire [7:0] key_type;
   wire [7:0] header_ebits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire header_ok;
+  wire [CLASS_W-1:0] size_class;
   wire n_odd;
   wire n_above_one;
 
@@ -235,9 +219,10 @@ module sjp_keysetup_load (
       .ft_quiet(fetch_quiet),
       .ft_bus_error(bus_failed),
       .ft_size_bits(size_bits),
-      .ft_key_type(key_type),
       .ft_ebits(header_ebits),
       .ft_e(ld_e),
+      .ft_header_ok(header_ok),
+      .ft_size_class(size_class),
       .ft_n_odd(n_odd),
       .ft_n_above_one(n_above_one),
       .rd_req_valid(rd_req_valid),
@@ -256,22 +241,8 @@ module sjp_keysetup_load (
       .ks_req_ready(ks_req_ready)
   );
 
-  // header fields
-  wire [6:0] e_shift = header_ebits[6:0] - 7'd1;
-  wire [63:0] e_top = ld_e >> e_shift;
-  wire size_ok = (size_bits[8:0] == 9'd0) && (size_bits >= MIN_BITS) &&
-      (size_bits <= MAX_BITS[15:0]);
-  wire ebits_ok = (header_ebits != 8'd0) && (header_ebits <= 8'd64) && (e_top == 64'd1);
-  wire header_ok = size_ok && (key_type == KEY_TYPE_PUBLIC) && ebits_ok;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the bits of the rounded-up quotient are taken
-  wire [15:0] class_round = size_bits + (16'd32 * LANES[15:0]) - 16'd1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CLASS_W-1:0] size_class = class_round[CLASS_SHIFT+:CLASS_W];
-
   wire [ROW_W-1:0] last_row = ld_class[ROW_W-1:0];
   wire row_last = (row == last_row);
-  wire [31:0] class_k_plus_one = LANES[31:0] * {{(32 - CLASS_W) {1'b0}}, ld_class} + 32'd2;
 
   // handshakes
   wire op_accept = ld_op_valid && ld_op_ready;
@@ -285,56 +256,6 @@ module sjp_keysetup_load (
       (rs_valid && !ld_rs_ready) || (state == ST_FERMAT);
   wire drained = fetch_quiet && !fc_pending && !prg_pending && (fences_pending == 2'd0) && !waiting;
 
-  // working RAM addresses
-  function [WADDR_W-1:0] vector_word;
-    input [VEC_W-1:0] vector;
-    input base;
-    input [ROW_W-1:0] vector_row;
-    begin
-      vector_word = vector * VEC_WORDS[WADDR_W-1:0] + (base ? ROWS[WADDR_W-1:0] : {WADDR_W{1'b0}}) +
-          {{(WADDR_W - ROW_W) {1'b0}}, vector_row};
-    end
-  endfunction
-
-  // Fermat engine
-  wire fm_done;
-  wire [3:0] fm_row;
-  wire fm_op_valid;
-  wire [LOP_W-1:0] fm_op;
-  wire fm_active = (state == ST_FERMAT);
-
-  sjp_keysetup_fermat #(
-      .LANES(LANES),
-      .CONTEXTS(CONTEXTS),
-      .MAX_BITS(MAX_BITS)
-  ) fermat (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fm_start(fm_start),
-      .fm_groups(5'd1),
-      .fm_rows(last_row + 4'd1),
-      .fm_abort(stopping),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // one group, addressed by row alone
-      .fm_busy(),
-      .fm_done(fm_done),
-      .fm_chain(),
-      .fm_group(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .fm_row(fm_row),
-      .fm_base(1'b0),
-      .fm_mod_bcast(1'b0),
-      .fm_mod_c(12'd0),
-      .fm_cond_bcast(1'b0),
-      .fm_exponent(32'd0),
-      .fm_x_addr(vector_word(VEC_N, 1'b0, fm_row[ROW_W-1:0])),
-      .fm_r_addr(vector_word(VEC_NINV, 1'b0, fm_row[ROW_W-1:0])),
-      .fm_op_valid(fm_op_valid),
-      .fm_op(fm_op),
-      .fm_op_ready(ld_op_ready && fm_active),
-      .fm_fence(ld_fence && fm_active)
-  );
-
   // conversions
   wire convert_r2 = (state == ST_CONV_R2);
   assign fc_req_valid = (state == ST_CONV_N) || convert_r2;
@@ -344,22 +265,73 @@ module sjp_keysetup_load (
   };
   assign fc_req_words = ld_words;
   assign fc_req_class = ld_class;
-  assign fc_req_vec = convert_r2 ? VEC_R2 : VEC_N;
   assign fc_req_rs = rs_bank_base + (convert_r2 ? BS_R2[RS_W-1:0] : BS_N[RS_W-1:0]);
   assign fc_req_cmp = convert_r2;
   assign fc_req_cmp_addr = ks_base + KS_N[KS_ADDR_W-1:0];
 
-  // redundant word of the test vector
-  assign ld_rs_valid = rs_valid;
-  assign ld_rs_addr = {{(RS_W - VEC_W) {1'b0}}, VEC_TEST};
-  assign ld_rs_data = TEST_VALUE;
+  // step selects
+  wire fm_active = (state == ST_FERMAT);
+  wire step_const_word = (state == ST_CONST_WORD);
+  wire step_const_write = (state == ST_CONST_WRITE);
+  wire step_check_inv = (state == ST_CHECK_INV);
+  wire step_test_vec = (state == ST_TEST_VEC);
+  wire step_trip_sub = (state == ST_CHECK_TRIP_SUB);
+  wire step_trip = (state == ST_CHECK_TRIP);
+  wire step_drain_fence = (state == ST_DRAIN_FENCE);
+  wire step_leave = (state == ST_LEAVE);
 
-  assign ld_prg_valid = (state == ST_ENTER) || (state == ST_LEAVE);
+  // request words and the Fermat engine
+  wire fm_done;
+  wire fm_op_valid;
+  wire const_r2_next;
+  wire const_last;
+
+  sjp_keysetup_load_ops #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) ops (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lo_fermat(fm_active),
+      .lo_fermat_start(fm_start),
+      .lo_fermat_done(fm_done),
+      .lo_stop(stopping),
+      .lo_const_word(step_const_word),
+      .lo_const_write(step_const_write),
+      .lo_check_inv(step_check_inv),
+      .lo_test_vec(step_test_vec),
+      .lo_trip_sub(step_trip_sub),
+      .lo_trip(step_trip),
+      .lo_drain_fence(step_drain_fence),
+      .lo_leave(step_leave),
+      .lo_convert_r2(convert_r2),
+      .lo_bank(bank),
+      .lo_class(ld_class),
+      .lo_row(row),
+      .lo_row_last(row_last),
+      .lo_const_kind(const_kind),
+      .lo_const_r2_next(const_r2_next),
+      .lo_const_last(const_last),
+      .lo_test_base(test_base),
+      .lo_cram_class_base(cram_class_base),
+      .lo_cram_bank_base(cram_bank_base),
+      .lo_fermat_valid(fm_op_valid),
+      .lo_op(ld_op),
+      .lo_op_ready(ld_op_ready),
+      .lo_fence(ld_fence),
+      .lo_prg_desc(ld_prg_desc),
+      .lo_convert_vec(fc_req_vec),
+      .lo_rs_addr(ld_rs_addr),
+      .lo_rs_data(ld_rs_data)
+  );
+
+  assign ld_rs_valid = rs_valid;
+  assign ld_prg_valid = (state == ST_ENTER) || step_leave;
   assign ld_busy = (state != ST_IDLE);
   assign ld_op_valid = fm_active ? fm_op_valid : !waiting && (
-      state == ST_CONST_WORD || state == ST_CONST_WRITE || state == ST_CHECK_INV ||
-      state == ST_TEST_VEC || state == ST_CHECK_TRIP_SUB || state == ST_CHECK_TRIP ||
-      state == ST_DRAIN_FENCE);
+      step_const_word || step_const_write || step_check_inv || step_test_vec ||
+      step_trip_sub || step_trip || step_drain_fence);
 
   // outstanding work, tracked apart from the state so that a drain sees it
   always @(posedge clk or negedge rst_n) begin
@@ -393,7 +365,7 @@ module sjp_keysetup_load (
       r2_below <= 1'b0;
       r2_converting <= 1'b0;
       fc_failed <= 1'b0;
-      const_kind <= CONST_C;
+      const_kind <= CONST_FIRST;
       row <= {ROW_W{1'b0}};
       test_base <= 1'b0;
       second_program <= 1'b0;
@@ -501,7 +473,7 @@ module sjp_keysetup_load (
                 state <= ST_DRAIN;
               end else begin
                 state <= ST_CONST_WORD;
-                const_kind <= CONST_C;
+                const_kind <= CONST_FIRST;
                 row <= {ROW_W{1'b0}};
               end
             end
@@ -522,8 +494,8 @@ module sjp_keysetup_load (
               end else begin
                 row <= {ROW_W{1'b0}};
                 const_kind <= const_kind + 1'b1;
-                if (const_kind == CONST_NINV) state <= ST_R2_WAIT;
-                else if (const_kind == CONST_R2_RIGHT) state <= ST_CHECK_INV;
+                if (const_r2_next) state <= ST_R2_WAIT;
+                else if (const_last) state <= ST_CHECK_INV;
                 else state <= ST_CONST_WORD;
               end
             end
@@ -635,140 +607,6 @@ module sjp_keysetup_load (
         endcase
       end
     end
-  end
-
-  // programs
-  always @(*) begin
-    ld_prg_desc = {PRG_W{1'b0}};
-    ld_prg_desc[PRG_KIND+:2] = PRG_PRODUCT;
-    ld_prg_desc[PRG_CLASS+:CLASS_W] = ld_class;
-    ld_prg_desc[PRG_BANK+:BANK_W] = bank;
-    if (state == ST_LEAVE) begin
-      ld_prg_desc[PRG_X_SRC+:2] = SRC_WRAM;
-      ld_prg_desc[PRG_Y_SRC+:2] = SRC_ONE;
-      ld_prg_desc[PRG_X+:VEC_W] = VEC_ENTER;
-      ld_prg_desc[PRG_Z+:VEC_W] = VEC_LEAVE;
-    end else begin
-      ld_prg_desc[PRG_X_SRC+:2] = SRC_WRAM;
-      ld_prg_desc[PRG_Y_SRC+:2] = SRC_BANK_R2;
-      ld_prg_desc[PRG_X+:VEC_W] = VEC_TEST;
-      ld_prg_desc[PRG_Z+:VEC_W] = VEC_ENTER;
-    end
-  end
-
-  // lane ops
-  reg [VEC_W-1:0] const_source;
-  reg const_base;
-  reg [2:0] const_class_kind;
-  reg const_from_cram;
-  reg [2:0] const_bank_kind;
-
-  always @(*) begin
-    const_source = VEC_NINV;
-    const_base = 1'b0;
-    const_class_kind = CK_NEG_D[2:0];
-    const_from_cram = 1'b0;
-    const_bank_kind = BK_C[2:0];
-    case (const_kind)
-      CONST_C: begin
-        const_from_cram = 1'b1;
-      end
-      CONST_B: begin
-        const_source = VEC_N;
-        const_base = 1'b1;
-        const_class_kind = CK_DP[2:0];
-        const_from_cram = 1'b1;
-        const_bank_kind = BK_B[2:0];
-      end
-      CONST_NINV: const_bank_kind = BK_NINV[2:0];
-      CONST_R2_LEFT: begin
-        const_source = VEC_R2;
-        const_bank_kind = BK_R2[2:0];
-      end
-      default: begin
-        const_source = VEC_R2;
-        const_base = 1'b1;
-        const_bank_kind = BK_R2[2:0] + 3'd1;
-      end
-    endcase
-  end
-
-  always @(*) begin
-    ld_op = {LOP_W{1'b0}};
-    ld_op[LOP_SLOT+:2] = 2'd2;
-    ld_op[LOP_KIND+:2] = LOP_KIND_MAC;
-    ld_op[LOP_CLEAR] = 1'b1;
-    ld_op[LOP_LAST] = 1'b1;
-    ld_op[LOP_ROW+:ROW_W] = row;
-    // the tail row of a class lives in lane 0 only
-    ld_op[LOP_ALL_LANES] = !row_last;
-    case (state)
-      ST_FERMAT: ld_op = fm_op;
-      ST_CONST_WORD: begin
-        ld_op[LOP_FENCE] = 1'b1;
-        ld_op[LOP_BASE] = const_base;
-        ld_op[LOP_SEL_A+:2] = SEL_A_WRAM;
-        ld_op[LOP_WA0+:WADDR_W] = vector_word(const_source, const_base, row);
-        ld_op[LOP_SEL_B+:2] = const_from_cram ? SEL_B_CRAM : SEL_B_ONE;
-        ld_op[LOP_CA+:CADDR_W] = cram_class_base + const_class_kind * ROWS[CADDR_W-1:0] +
-            {{(CADDR_W - ROW_W) {1'b0}}, row};
-        ld_op[LOP_DST_CWREG] = 1'b1;
-      end
-      ST_CONST_WRITE: begin
-        ld_op[LOP_KIND+:2] = LOP_KIND_CWRITE;
-        ld_op[LOP_CLEAR] = 1'b0;
-        ld_op[LOP_LAST] = 1'b0;
-        ld_op[LOP_CWRITE_DATA] = 1'b1;
-        ld_op[LOP_CA+:CADDR_W] = cram_bank_base + const_bank_kind * ROWS[CADDR_W-1:0] +
-            {{(CADDR_W - ROW_W) {1'b0}}, row};
-      end
-      ST_CHECK_INV: begin
-        ld_op[LOP_FENCE] = row_last;
-        ld_op[LOP_SEL_A+:2] = SEL_A_WRAM;
-        ld_op[LOP_WA0+:WADDR_W] = vector_word(VEC_N, 1'b0, row);
-        ld_op[LOP_SEL_B+:2] = SEL_B_WRAM;
-        ld_op[LOP_WA1+:WADDR_W] = vector_word(VEC_NINV, 1'b0, row);
-        ld_op[LOP_DST_CHECK] = 1'b1;
-        ld_op[LOP_CHECK_CLEAR] = (row == {ROW_W{1'b0}});
-        ld_op[LOP_BUS+:32] = 32'd1;
-      end
-      ST_TEST_VEC: begin
-        ld_op[LOP_ALL_LANES] = 1'b1;
-        ld_op[LOP_FENCE] = row_last && test_base;
-        ld_op[LOP_BASE] = test_base;
-        ld_op[LOP_SEL_A+:2] = SEL_A_BUS;
-        ld_op[LOP_BUS+:32] = TEST_VALUE;
-        ld_op[LOP_SEL_B+:2] = SEL_B_ONE;
-        ld_op[LOP_DST_WRAM] = 1'b1;
-        ld_op[LOP_WD+:WADDR_W] = vector_word(VEC_TEST, test_base, row);
-      end
-      ST_CHECK_TRIP_SUB: begin
-        ld_op[LOP_LAST] = 1'b0;
-        ld_op[LOP_SEL_A+:2] = SEL_A_MSUB;
-        ld_op[LOP_BUS+:32] = TEST_VALUE;
-        ld_op[LOP_SEL_B+:2] = SEL_B_WRAM;
-        ld_op[LOP_WA1+:WADDR_W] = vector_word(VEC_NINV, 1'b0, row);
-      end
-      ST_CHECK_TRIP: begin
-        ld_op[LOP_CLEAR] = 1'b0;
-        ld_op[LOP_FENCE] = row_last;
-        ld_op[LOP_SEL_A+:2] = SEL_A_WRAM;
-        ld_op[LOP_WA0+:WADDR_W] = vector_word(VEC_LEAVE, 1'b0, row);
-        ld_op[LOP_SEL_B+:2] = SEL_B_WRAM;
-        ld_op[LOP_WA1+:WADDR_W] = vector_word(VEC_NINV, 1'b0, row);
-        ld_op[LOP_DST_CHECK] = 1'b1;
-        ld_op[LOP_CHECK_SAME] = 1'b1;
-        ld_op[LOP_CHECK_CLEAR] = (row == {ROW_W{1'b0}});
-        ld_op[LOP_BUS+:32] = class_k_plus_one;
-      end
-      ST_DRAIN_FENCE: begin
-        ld_op[LOP_KIND+:2] = LOP_KIND_NOP;
-        ld_op[LOP_CLEAR] = 1'b0;
-        ld_op[LOP_LAST] = 1'b0;
-        ld_op[LOP_FENCE] = 1'b1;
-      end
-      default:   ;
-    endcase
   end
 
 endmodule

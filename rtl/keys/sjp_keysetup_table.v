@@ -438,7 +438,7 @@ module sjp_keysetup_table #(
   // op word
   always @* begin
     tb_op = {LOP_W{1'b0}};
-    tb_op[LOP_SLOT+:2] = 2'd2;
+    tb_op[LOP_SLOT+:2] = SERVICE_SLOT[1:0];
     tb_op[LOP_ALL_LANES] = 1'b1;
     case (state)
       ST_INVERT, ST_SPLIT_RUN: tb_op = fm_op;

@@ -118,10 +118,10 @@ module tb_sjp_keysetup;
   wire [LANES*32-1:0] fc_wr_data;
   wire [LANES-1:0] fc_wr_ready;
 
-  logic [1:0] job_prg_valid = 2'b00;
-  logic [2*PRG_W-1:0] job_prg_desc = '0;
-  wire [1:0] job_prg_ready;
-  wire [1:0] job_prg_done;
+  logic [JOB_SLOTS-1:0] job_prg_valid = '0;
+  logic [JOB_SLOTS*PRG_W-1:0] job_prg_desc = '0;
+  wire [JOB_SLOTS-1:0] job_prg_ready;
+  wire [JOB_SLOTS-1:0] job_prg_done;
   wire op_valid;
   wire [LOP_W-1:0] op;
   wire fence_valid;
@@ -170,7 +170,7 @@ module tb_sjp_keysetup;
       .ks_rs_addr(ks_rs_addr),
       .ks_rs_data(ks_rs_data),
       .ks_rs_ready(ks_rs_ready),
-      .check_fail(check_fail[2]),
+      .check_fail(check_fail[SERVICE_SLOT]),
       .fc_req_valid(fc_req_valid),
       .fc_req_src_ks(fc_req_src_ks),
       .fc_req_src(fc_req_src),
@@ -768,7 +768,7 @@ module tb_sjp_keysetup;
 `endif
 
   // ------------------------------------------------------------------
-  // products on both job slots, to load the lanes while a key loads
+  // products on every job slot, to load the lanes while a key loads
   bit jobs_on = 1'b0;
   int jobs_done = 0;
 
@@ -783,7 +783,7 @@ module tb_sjp_keysetup;
     return d;
   endfunction
 
-  for (genvar slot_g = 0; slot_g < 2; slot_g++) begin : g_jobs
+  for (genvar slot_g = 0; slot_g < JOB_SLOTS; slot_g++) begin : g_jobs
     initial begin
       forever begin
         bit taken;
@@ -1062,7 +1062,7 @@ module tb_sjp_keysetup;
     probe_key_store(3 * KS_BANK_WORDS + KS_N, key_n[63:0]);
     probe_key_store(3 * KS_BANK_WORDS + KS_E, 64'h10001);
 
-    // the same key into a second bank while both job slots run products
+    // the same key into a second bank while every job slot runs products
     jobs_on = 1'b1;
     repeat (50) @(negedge clk);
     run_load(4, BLOB_GOOD, status, cycles);
