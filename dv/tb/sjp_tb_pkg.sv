@@ -248,7 +248,6 @@ package sjp_tb_pkg;
     // Expected KEY_LOAD outcome of a public key blob
     function int key_status(int header_bits, int key_type, int ebits, logic [63:0] e, big_t n,
                             big_t r2);
-      int k;
       if (header_bits % 512 != 0 || header_bits < 1024 || header_bits > max_bits)
         return int'(ST_KEY_INVALID);
       if (key_type != 0) return int'(ST_KEY_INVALID);
@@ -256,13 +255,29 @@ package sjp_tb_pkg;
       if ((e >> (ebits - 1)) != 64'd1) return int'(ST_KEY_INVALID);
       if (!n[0] || n <= 1) return int'(ST_KEY_INVALID);
       if (r2 >= n) return int'(ST_KEY_INVALID);
-      k = channels(header_bits);
-      for (int i = 0; i < k; i++) begin
-        longint unsigned residue = small_mod(n, left_modulus(i));
-        if (gcd64(left_modulus(i), residue) != 1) return int'(ST_KEY_INVALID);
-      end
+      if (shared_channel(header_bits, n) >= 0) return int'(ST_KEY_INVALID);
       if (r2 != r2_of(header_bits, n)) return int'(ST_KEY_INVALID);
       return int'(ST_OK);
+    endfunction
+
+    // First left channel of the class that shares a factor with n, or -1
+    function int shared_channel(int bits, big_t n);
+      for (int i = 0; i < channels(bits); i++) begin
+        longint unsigned residue = small_mod(n, left_modulus(i));
+        if (gcd64(left_modulus(i), residue) != 1) return i;
+      end
+      return -1;
+    endfunction
+
+    // Largest odd N below 2^bits whose public key, with its own R2, passes
+    // KEY_LOAD. Returns 0 if none of the top candidates does.
+    function big_t largest_modulus(int bits, int candidates);
+      big_t n = (big_t'(1) << bits) - 1;
+      for (int i = 0; i < candidates; i++) begin
+        if (key_status(bits, 0, 17, 64'h1_0001, n, r2_of(bits, n)) == int'(ST_OK)) return n;
+        n -= 2;
+      end
+      return 0;
     endfunction
   endclass
 

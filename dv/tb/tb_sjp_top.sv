@@ -179,6 +179,7 @@ module tb_sjp_top;
 
   `include "tests/sjp_tests.svh"
   `include "tests/sjp_perf_tests.svh"
+  `include "tests/sjp_bound_tests.svh"
 
   task automatic run_test(string name);
     int errors_before = error_count;
@@ -219,6 +220,7 @@ module tb_sjp_top;
       "abort_after_swap": test_abort_after_swap();
       "reset_during_job": test_reset_during_job();
       "abort_writeback": test_abort_writeback();
+      "modulus_at_bound": test_modulus_at_bound();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     env.sb.report_left();
@@ -263,7 +265,8 @@ module tb_sjp_top;
         "abort_load_slow_memory",
         "abort_after_swap",
         "reset_during_job",
-        "abort_writeback"
+        "abort_writeback",
+        "modulus_at_bound"
     };
     int seed = 1;
     longint unsigned limit;

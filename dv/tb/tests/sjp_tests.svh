@@ -296,15 +296,13 @@ task automatic test_exponents();
     env.drain(DRAIN_LONG);
   end
 
+  // the model gives the load's status, and the jobs run on whichever key is then ACTIVE
   top_key.n  = top_value(1024);
   top_key.r2 = env.model.r2_of(1024, top_key.n);
-  if (env.model.key_status(1024, 0, top_key.ebits, top_key.e, top_key.n, top_key.r2) == ST_OK) begin
-    env.load_and_commit(c, top_key);
-    env.push_expect_ok(env.make_job(c, top_key.n - 1, 16));
-    env.push_expect_ok(env.make_job(c, big_mod(wide_t'(random_big(1024)), top_key.n), 16));
-    env.drain(DRAIN_LONG);
-  end else
-    $display("note: 2^1024 - 1 shares a factor with a left channel, load expects KEY_INVALID");
+  env.load_and_commit(c, top_key);
+  env.push_expect_ok(env.make_job(c, top_key.n - 1, 16));
+  env.push_expect_ok(env.make_job(c, big_mod(wide_t'(random_big(1024)), top_key.n), 16));
+  env.drain(DRAIN_LONG);
 endtask
 
 // NO_KEY
@@ -634,7 +632,7 @@ task automatic test_abort_running();
                )
                ));
   end
-  if (!seen_abort) $display("note: every job finished before the abort arrived");
+  if (!seen_abort) tb_error("every job finished before the abort arrived, so none was aborted");
   if (after.observed_status == ST_OK && env.mem.read_big(after.dst, key.words()) != key.em[0])
     tb_error("job after the abort differs from the vector's EM");
 endtask
