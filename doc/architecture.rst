@@ -209,9 +209,14 @@ lane keeps a separate set of ``A+2`` accumulators, a constant register and
 a check unit for each slot, and the sequencer keeps three scratch vectors
 and a redundant-channel script per slot, so the slots never wait on each
 other's state. A phase starts only when the phase it depends on has
-landed, and the other slots issue meanwhile. Among the job slots the
-oldest program with a ready operation issues, so the oldest product runs
-as fast as its own barriers allow and the younger ones fill its waits. The
+landed, and the other slots issue meanwhile. Among the job slots a ready
+short step (an elementwise phase or the partial sums of a tail) goes
+first, so that its barrier runs out while another program's long
+extension stream keeps the lanes busy. Otherwise the oldest program with a
+ready operation issues, so the oldest product runs as fast as its own
+barriers allow and the younger ones fill its waits. Plain oldest-first
+measured 3 cycles worse per class-1 product, and round-robin 11 cycles
+worse (test ``seq_large``). The
 context manager grants a free job slot to the next context with a product
 ready, round-robin, so contexts share the lanes at product boundaries.
 
@@ -302,31 +307,36 @@ reduces it into ``[0, N)``.
 Cycle budgets
 -------------
 
-These are design estimates. The measured figures are in the README with
-the tests that measured them.
+The product figures below are measured, and the CRT totals are estimates
+built from them.
 
 The 340-cycle target is the average issue-to-issue interval of the
 products of one RSA_PUBLIC job, where the two products of every ladder
 step are independent. A chain of dependent products in one slot takes
-about 367 cycles each. RSA_PRIVATE runs the ladders of ``p`` and ``q``
+349 cycles each. RSA_PRIVATE runs the ladders of ``p`` and ``q``
 interleaved step by step, so four independent class-1 products are ready
 in every step (the product and the square of each ladder). If it ran the
 two ladders one after the other, only two programs would fill each
-other's waits and the operation would take about 465,000 cycles.
+other's waits (100 cycles per class-1 product), and the operation would
+take about 430,000 cycles, too close to its target.
 
 ============================================= ============ ============
-item                                          estimate     target
+item                                          figure       target
 ============================================= ============ ============
-2,048-bit product in a ladder, large,         about 325    340
-issue to issue (299 issue cycles and about
-25 uncovered barrier cycles per product)
-class-1 product, four independent streams,    about 95
-large (90 issue cycles)
-RSA-2048 CRT, large: 4,096 class-1 products,  about 411,000 450,000
+2,048-bit product in a ladder, large,         315          340
+issue to issue (299 issue cycles)
+class-1 product, four independent streams,    91
+large (90 issue cycles, lanes 98% busy)
+RSA-2048 CRT, large: 4,096 class-1 products,  about 394,000 450,000
 the verify step (35 products of 2,048 bits)
 and about 10,000 cycles of conversions and
 Garner recombination
 RSA-2048 CRT, small: 4,096 products of class  about        1,600,000
-4 (k = 33, about 330 cycles), verify and      1,430,000
-conversions
+4 (k = 33, 325 cycles), the verify step (35   1,390,000
+products of class 8, about 1,150 cycles) and
+about 20,000 cycles of conversions
 ============================================= ============ ============
+
+The product figures are measured by the tests ``seq_large``,
+``seq_small`` and ``top_large_perf_product_2048``. The CRT totals are
+estimates built from them, because RSA_PRIVATE is not built yet.
