@@ -126,6 +126,8 @@ module tb_sjp_keysetup;
   wire [LOP_W-1:0] op;
   wire fence_valid;
   wire [1:0] fence_slot;
+  wire fence_long_valid;
+  wire [1:0] fence_long_slot;
   wire tree_valid;
   wire [1:0] tree_slot;
   wire tree_tag;
@@ -249,6 +251,8 @@ module tb_sjp_keysetup;
       .op(op),
       .fence_valid(fence_valid),
       .fence_slot(fence_slot),
+      .fence_long_valid(fence_long_valid),
+      .fence_long_slot(fence_long_slot),
       .tree_valid(tree_valid),
       .tree_slot(tree_slot),
       .tree_tag(tree_tag),
@@ -274,6 +278,8 @@ module tb_sjp_keysetup;
       .op(op),
       .fence_valid(fence_valid),
       .fence_slot(fence_slot),
+      .fence_long_valid(fence_long_valid),
+      .fence_long_slot(fence_long_slot),
       .tree_valid(tree_valid),
       .tree_slot(tree_slot),
       .tree_tag(tree_tag),
