@@ -1,65 +1,117 @@
 // Bank and command-order invariants of the context manager.
-module sjp_ctxmgr_checker #(
-    parameter LANES = 32,
-    parameter CONTEXTS = 16,
-    parameter MAX_BITS = 4096
-) (
-    input wire clk,
-    input wire rst_n,
-    input wire cmd_valid,
-    input wire cmd_ready,
-    input wire [7:0] cmd_tag,
-    input wire [$clog2(CONTEXTS)-1:0] cmd_ctx,
-    input wire cpl_valid,
-    input wire cpl_ready,
-    input wire [7:0] cpl_tag,
-    input wire [$clog2(CONTEXTS)-1:0] cpl_ctx,
-    input wire [3:0] cpl_op,
-    input wire [2:0] cpl_status,
-    input wire load_valid,
-    input wire load_ready,
-    input wire [$clog2(CONTEXTS)-1:0] load_ctx,
-    input wire [$clog2(CONTEXTS):0] load_bank,
-    input wire [31:0] load_addr,
-    input wire load_busy,
-    input wire zero_valid,
-    input wire zero_ready,
-    input wire [$clog2(CONTEXTS):0] zero_bank,
-    input wire [CONTEXTS-1:0] job_valid,
-    input wire [CONTEXTS-1:0] job_ready,
-    input wire [CONTEXTS*($clog2(CONTEXTS)+1)-1:0] job_bank,
-    input wire [32*CONTEXTS-1:0] job_src,
-    input wire [7*CONTEXTS-1:0] job_words,
-    input wire [4*CONTEXTS-1:0] job_class,
-    input wire [7*CONTEXTS-1:0] job_ebits,
-    input wire [64*CONTEXTS-1:0] job_e,
-    input wire [CONTEXTS-1:0] job_done,
-    input wire [CONTEXTS-1:0] ctx_running,
-    input wire [3*2*CONTEXTS-1:0] slot_state,
-    input wire [2*CONTEXTS-1:0] slot_pinned,
-    input wire [CONTEXTS-1:0] shadow,
-    input wire [CONTEXTS-1:0] prod_valid,
-    input wire [CONTEXTS-1:0] prod_ready,
-    input wire [CONTEXTS-1:0] prod_done,
-    input wire [1:0] job_prg_valid,
-    input wire [1:0] job_prg_ready,
-    input wire abort_valid,
-    input wire [15:0] entry_valid,
-    input wire [15:0] entry_wait,
-    input wire [15:0] entry_done,
-    input wire [15:0] entry_abort,
-    input wire [15:0] entry_is_job,
-    input wire [15:0] entry_is_load,
-    input wire [15:0] entry_is_commit,
-    input wire load_abort,
-    input wire [CONTEXTS-1:0] job_abort,
-    input wire load_done,
-    input wire [2:0] load_status,
-    input wire [6:0] load_words
+module sjp_ctxmgr_checker (
+    clk,
+    rst_n,
+    cmd_valid,
+    cmd_ready,
+    cmd_tag,
+    cmd_ctx,
+    cpl_valid,
+    cpl_ready,
+    cpl_tag,
+    cpl_ctx,
+    cpl_op,
+    cpl_status,
+    load_valid,
+    load_ready,
+    load_ctx,
+    load_bank,
+    load_addr,
+    load_busy,
+    zero_valid,
+    zero_ready,
+    zero_bank,
+    job_valid,
+    job_ready,
+    job_bank,
+    job_src,
+    job_words,
+    job_class,
+    job_ebits,
+    job_e,
+    job_done,
+    ctx_running,
+    slot_state,
+    slot_pinned,
+    shadow,
+    prod_valid,
+    prod_ready,
+    prod_done,
+    job_prg_valid,
+    job_prg_ready,
+    abort_valid,
+    entry_valid,
+    entry_wait,
+    entry_done,
+    entry_abort,
+    entry_is_job,
+    entry_is_load,
+    entry_is_commit,
+    load_abort,
+    job_abort,
+    load_done,
+    load_status,
+    load_words
 );
+  parameter LANES = 32;
+  parameter CONTEXTS = 16;
+  parameter MAX_BITS = 4096;
 
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+
+  input clk;
+  input rst_n;
+  input cmd_valid;
+  input cmd_ready;
+  input [7:0] cmd_tag;
+  input [CTX_W-1:0] cmd_ctx;
+  input cpl_valid;
+  input cpl_ready;
+  input [7:0] cpl_tag;
+  input [CTX_W-1:0] cpl_ctx;
+  input [3:0] cpl_op;
+  input [2:0] cpl_status;
+  input load_valid;
+  input load_ready;
+  input [CTX_W-1:0] load_ctx;
+  input [BANK_W-1:0] load_bank;
+  input [31:0] load_addr;
+  input load_busy;
+  input zero_valid;
+  input zero_ready;
+  input [BANK_W-1:0] zero_bank;
+  input [CONTEXTS-1:0] job_valid;
+  input [CONTEXTS-1:0] job_ready;
+  input [BANK_W*CONTEXTS-1:0] job_bank;
+  input [32*CONTEXTS-1:0] job_src;
+  input [7*CONTEXTS-1:0] job_words;
+  input [4*CONTEXTS-1:0] job_class;
+  input [7*CONTEXTS-1:0] job_ebits;
+  input [64*CONTEXTS-1:0] job_e;
+  input [CONTEXTS-1:0] job_done;
+  input [CONTEXTS-1:0] ctx_running;
+  input [3*2*CONTEXTS-1:0] slot_state;
+  input [2*CONTEXTS-1:0] slot_pinned;
+  input [CONTEXTS-1:0] shadow;
+  input [CONTEXTS-1:0] prod_valid;
+  input [CONTEXTS-1:0] prod_ready;
+  input [CONTEXTS-1:0] prod_done;
+  input [JOB_SLOTS-1:0] job_prg_valid;
+  input [JOB_SLOTS-1:0] job_prg_ready;
+  input abort_valid;
+  input [15:0] entry_valid;
+  input [15:0] entry_wait;
+  input [15:0] entry_done;
+  input [15:0] entry_abort;
+  input [15:0] entry_is_job;
+  input [15:0] entry_is_load;
+  input [15:0] entry_is_commit;
+  input load_abort;
+  input [CONTEXTS-1:0] job_abort;
+  input load_done;
+  input [2:0] load_status;
+  input [6:0] load_words;
 
   localparam QUEUE_DEPTH = 16;
 
@@ -90,10 +142,10 @@ module sjp_ctxmgr_checker #(
       zero_bank
   ))
   else $error("zero_bank changed while waiting");
-  assert property (hold(job_prg_valid[0], job_prg_ready[0]))
-  else $error("job_prg_valid[0] dropped");
-  assert property (hold(job_prg_valid[1], job_prg_ready[1]))
-  else $error("job_prg_valid[1] dropped");
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_job_slot
+    assert property (hold(job_prg_valid[s], job_prg_ready[s]))
+    else $error("job_prg_valid[%0d] dropped", s);
+  end
 
   genvar g;
   generate
@@ -276,9 +328,76 @@ module sjp_ctxmgr_checker #(
       for (int c = 0; c < CONTEXTS; c++) begin
         assert (!prod_done[c] || prod_owed[c] > 0)
         else $error("product done for context %0d with no grant out", c);
-        assert (prod_owed[c] <= 2)
-        else $error("context %0d holds more than two products", c);
+        assert (prod_owed[c] <= JOB_SLOTS)
+        else $error("context %0d holds more than %0d products", c, JOB_SLOTS);
         prod_owed[c] <= prod_owed[c] + int'(prod_valid[c] && prod_ready[c]) - int'(prod_done[c]);
+      end
+    end
+  end
+
+  // Each context's products reach the sequencer in the order of their
+  // grants, one offer at a time. A slot starts to offer the cycle after its
+  // grant, so a new offer belongs to the grant of the cycle before.
+  int granted[CONTEXTS];
+  int accepted[CONTEXTS];
+  int offer_ctx[JOB_SLOTS];
+  int offer_number[JOB_SLOTS];
+  int grant_ctx_q;
+  int grant_number_q;
+  logic [JOB_SLOTS-1:0] offer_held_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        granted[c]  <= 0;
+        accepted[c] <= 0;
+      end
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        offer_ctx[s] <= 0;
+        offer_number[s] <= 0;
+      end
+      grant_ctx_q <= -1;
+      grant_number_q <= 0;
+      offer_held_q <= '0;
+    end else begin
+      int ctx_now[JOB_SLOTS];
+      int number_now[JOB_SLOTS];
+      int taken[CONTEXTS];
+      for (int c = 0; c < CONTEXTS; c++) taken[c] = accepted[c];
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        ctx_now[s] = offer_ctx[s];
+        number_now[s] = offer_number[s];
+        if (job_prg_valid[s] && !offer_held_q[s]) begin
+          assert (grant_ctx_q >= 0)
+          else $error("job slot %0d offers a product without a grant", s);
+          ctx_now[s] = grant_ctx_q;
+          number_now[s] = grant_number_q;
+        end
+        offer_ctx[s] <= ctx_now[s];
+        offer_number[s] <= number_now[s];
+      end
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        for (int t = s + 1; t < JOB_SLOTS; t++) begin
+          assert (!(job_prg_valid[s] && job_prg_valid[t] && ctx_now[s] == ctx_now[t]))
+          else $error("context %0d offers two products at once", ctx_now[s]);
+        end
+        if (job_prg_valid[s] && job_prg_ready[s] && ctx_now[s] >= 0) begin
+          assert (number_now[s] == taken[ctx_now[s]])
+          else
+            $error(
+                "context %0d product %0d accepted out of program order", ctx_now[s], number_now[s]
+            );
+          taken[ctx_now[s]]++;
+        end
+      end
+      for (int c = 0; c < CONTEXTS; c++) accepted[c] <= taken[c];
+      offer_held_q <= job_prg_valid & ~job_prg_ready;
+      grant_ctx_q <= -1;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (prod_valid[c] && prod_ready[c]) begin
+          grant_ctx_q <= c;
+          grant_number_q <= granted[c];
+          granted[c] <= granted[c] + 1;
+        end
       end
     end
   end

@@ -89,6 +89,11 @@ module sjp_expctl_checker (
   // or writes a vector that product a reads. Only the source and vector
   // fields of a descriptor matter here.
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic reads_result(input logic [PRG_W-1:0] a, input logic [PRG_W-1:0] b);
+    reads_result = (b[PRG_X_SRC+:2] == SRC_WRAM && b[PRG_X+:VEC_W] == a[PRG_Z+:VEC_W]) ||
+        (b[PRG_Y_SRC+:2] == SRC_WRAM && b[PRG_Y+:VEC_W] == a[PRG_Z+:VEC_W]);
+  endfunction
+
   function automatic logic depends(input logic [PRG_W-1:0] a, input logic [PRG_W-1:0] b);
     logic [VEC_W-1:0] a_z, b_z;
     logic a_reads_x, a_reads_y, b_reads_x, b_reads_y;
@@ -157,23 +162,31 @@ module sjp_expctl_checker (
       logic running;
       logic abort_seen;
       logic hold;
-      logic pair_closed;
-      logic [1:0] outstanding;
-      logic [PRG_W-1:0] last_desc;
+      int outstanding;
+      logic [PRG_W-1:0] recent[JOB_SLOTS];
       logic [PRG_W-1:0] last_seen;
+      logic reads_every_live;
       wire [PRG_W-1:0] desc = prod_desc[PRG_W*c+:PRG_W];
       wire handshake = prod_valid[c] && prod_ready[c];
-      wire [1:0] live = outstanding - {1'b0, prod_done[c]};
+      wire [31:0] live = outstanding - int'(prod_done[c]);
       wire new_request = prod_valid[c] && !hold;
+
+      // The live products are taken to be the most recently accepted ones,
+      // which is how the job counts them.
+      always_comb begin
+        reads_every_live = 1'b1;
+        for (int i = 0; i < JOB_SLOTS; i++) begin
+          if (i < live && !reads_result(recent[i], desc)) reads_every_live = 1'b0;
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           running <= 1'b0;
           abort_seen <= 1'b0;
           hold <= 1'b0;
-          pair_closed <= 1'b0;
-          outstanding <= 2'd0;
-          last_desc <= '0;
+          outstanding <= 0;
+          for (int i = 0; i < JOB_SLOTS; i++) recent[i] <= '0;
           last_seen <= '0;
         end else begin
           last_seen <= desc;
@@ -182,10 +195,10 @@ module sjp_expctl_checker (
           if (job_done[c]) abort_seen <= 1'b0;
           else if (running && job_abort[c]) abort_seen <= 1'b1;
           hold <= prod_valid[c] && !prod_ready[c];
-          outstanding <= outstanding + {1'b0, handshake} - {1'b0, prod_done[c]};
+          outstanding <= outstanding + int'(handshake) - int'(prod_done[c]);
           if (handshake) begin
-            last_desc   <= desc;
-            pair_closed <= (live != 2'd0);
+            recent[0] <= desc;
+            for (int i = 1; i < JOB_SLOTS; i++) recent[i] <= recent[i-1];
           end
         end
       end
@@ -206,7 +219,7 @@ module sjp_expctl_checker (
       else $error("context %0d: status %0d", c, job_status[3*c+:3]);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          job_done[c] |-> outstanding == 2'd0 && !prod_valid[c] &&
+          job_done[c] |-> outstanding == 0 && !prod_valid[c] &&
           !(fc_busy && fc_owner == c) && !(rc_busy && rc_owner == c))
       else $error("context %0d: done with work outstanding", c);
 
@@ -223,14 +236,20 @@ module sjp_expctl_checker (
       assert property (@(posedge clk) disable iff (!rst_n) new_request |-> !abort_seen)
       else $error("context %0d: product requested after abort", c);
 
-      assert property (@(posedge clk) disable iff (!rst_n) prod_done[c] |-> outstanding != 2'd0)
+      assert property (@(posedge clk) disable iff (!rst_n) prod_done[c] |-> outstanding != 0)
       else $error("context %0d: product done without a request", c);
 
+      assert property (@(posedge clk) disable iff (!rst_n) outstanding <= JOB_SLOTS)
+      else $error("context %0d: more than %0d products outstanding", c, JOB_SLOTS);
+
+      // A product accepted while others are live either reads the result of
+      // every one of them, and so waits for all of them whatever the bits,
+      // or it has a single live partner that it does not touch.
       assert property (@(posedge clk) disable iff (!rst_n)
-          handshake && live != 2'd0 |-> live == 2'd1 && !pair_closed && !depends(
-          last_desc, desc
-      ))
-      else $error("context %0d: product requested before the one it depends on is done", c);
+          handshake && live != 0 |-> reads_every_live || (live == 1 && !depends(
+          recent[0], desc
+      )))
+      else $error("context %0d: product offered while an earlier one it may depend on runs", c);
 
       assert property (@(posedge clk) disable iff (!rst_n)
           prod_valid[c] |-> int'(desc[PRG_X+:VEC_W]) / CTX_VECS == c &&

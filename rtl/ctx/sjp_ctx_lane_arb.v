@@ -1,7 +1,7 @@
-// Product grant of the sequencer's two job slots.
+// Product grant of the sequencer's job slots.
 // A free slot takes the next context with a ready product, round-robin after
 // the context granted last, so every busy context gets one product in turn
-// and a lone context can fill both slots. The slot then offers the product to
+// and a lone context can fill every slot. The slot then offers the product to
 // the sequencer and stays with its context until the product is done, and the
 // done pulse goes back to that context.
 module sjp_ctx_lane_arb (
@@ -33,73 +33,122 @@ module sjp_ctx_lane_arb (
   output reg [CONTEXTS-1:0] prod_done;
 
   // sequencer job slots
-  output [1:0] job_prg_valid;
-  output [2*PRG_W-1:0] job_prg_desc;
-  input [1:0] job_prg_ready;
-  input [1:0] job_prg_done;
+  output [JOB_SLOTS-1:0] job_prg_valid;
+  output [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
+  input [JOB_SLOTS-1:0] job_prg_ready;
+  input [JOB_SLOTS-1:0] job_prg_done;
 
-  localparam [1:0] SLOT_IDLE = 2'd0;
-  localparam [1:0] SLOT_OFFER = 2'd1;
-  localparam [1:0] SLOT_BUSY = 2'd2;
+  localparam SLOT_STATE_W = 2;
+  localparam [SLOT_STATE_W-1:0] SLOT_IDLE = 2'd0;
+  localparam [SLOT_STATE_W-1:0] SLOT_OFFER = 2'd1;
+  localparam [SLOT_STATE_W-1:0] SLOT_BUSY = 2'd2;
+  localparam SLOT_INDEX_W = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1;
 
-  reg     [            2*2-1:0] slot_state;
-  reg     [JOB_SLOTS*CTX_W-1:0] slot_owner;
-  reg     [JOB_SLOTS*PRG_W-1:0] slot_desc;
-  reg     [      JOB_SLOTS-1:0] slot_done_pending;
-  reg     [          CTX_W-1:0] last_grant;
+  reg [JOB_SLOTS*SLOT_STATE_W-1:0] slot_state;
+  reg [JOB_SLOTS*CTX_W-1:0] slot_owner;
+  reg [JOB_SLOTS*PRG_W-1:0] slot_desc;
+  reg [JOB_SLOTS-1:0] slot_done_pending;
+  reg [CTX_W-1:0] last_grant;
+
+  // slot views
+  reg [JOB_SLOTS-1:0] slot_idle;
+  reg [JOB_SLOTS-1:0] slot_offer;
+  reg [JOB_SLOTS-1:0] slot_busy;
+  integer view_s;
+
+  always @(*) begin
+    for (view_s = 0; view_s < JOB_SLOTS; view_s = view_s + 1) begin
+      slot_idle[view_s]  = (slot_state[view_s*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_IDLE);
+      slot_offer[view_s] = (slot_state[view_s*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_OFFER);
+      slot_busy[view_s]  = (slot_state[view_s*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_BUSY);
+    end
+  end
+
+  // The sequencer orders programs by acceptance, so a context whose last
+  // product is still offered and not taken in this cycle gets no new grant.
+  // Its products therefore reach the sequencer in program order.
+  reg [CONTEXTS-1:0] offer_held;
+  integer held_s;
+
+  always @(*) begin
+    offer_held = {CONTEXTS{1'b0}};
+    for (held_s = 0; held_s < JOB_SLOTS; held_s = held_s + 1) begin
+      if (slot_offer[held_s] && !job_prg_ready[held_s]) begin
+        offer_held[slot_owner[held_s*CTX_W+:CTX_W]] = 1'b1;
+      end
+    end
+  end
 
   // grant
-  reg     [          CTX_W-1:0] grant_ctx;
-  reg                           grant_found;
-  reg                           grant_slot;
-  reg                           grant_free;
-  reg     [          CTX_W-1:0] candidate;
-  integer                       offset;
-  integer                       c;
+  wire [CONTEXTS-1:0] eligible = prod_valid & ~offer_held;
+  reg [CTX_W-1:0] grant_ctx;
+  reg grant_found;
+  reg [SLOT_INDEX_W-1:0] grant_slot;
+  reg grant_free;
+  reg grant_fire;
+  reg [CTX_W-1:0] candidate;
+  integer offset;
+  integer free_s;
 
   always @(*) begin
     grant_ctx   = {CTX_W{1'b0}};
     grant_found = 1'b0;
     for (offset = CONTEXTS; offset >= 1; offset = offset - 1) begin
       candidate = last_grant + offset[CTX_W-1:0];
-      if (prod_valid[candidate]) begin
+      if (eligible[candidate]) begin
         grant_ctx   = candidate;
         grant_found = 1'b1;
       end
     end
-    grant_free = (slot_state[0+:2] == SLOT_IDLE) || (slot_state[2+:2] == SLOT_IDLE);
-    grant_slot = (slot_state[0+:2] != SLOT_IDLE);
+
+    // lowest free slot
+    grant_free = 1'b0;
+    grant_slot = {SLOT_INDEX_W{1'b0}};
+    for (free_s = JOB_SLOTS - 1; free_s >= 0; free_s = free_s - 1) begin
+      if (slot_idle[free_s]) begin
+        grant_free = 1'b1;
+        grant_slot = free_s[SLOT_INDEX_W-1:0];
+      end
+    end
+
+    grant_fire = grant_found && grant_free;
     prod_ready = {CONTEXTS{1'b0}};
-    if (grant_found && grant_free) begin
+    if (grant_fire) begin
       prod_ready[grant_ctx] = 1'b1;
     end
   end
 
-  // done routing, one pulse per context per cycle
+  // Done routing, one pulse per context per cycle. When slots of one context
+  // finish together the lowest goes first and the others wait a cycle each.
   reg [JOB_SLOTS-1:0] done_now;
   reg [JOB_SLOTS-1:0] done_emit;
+  integer done_s;
+  integer lower_s;
+  integer c;
+
   always @(*) begin
-    done_now = slot_done_pending;
-    if (slot_state[0+:2] == SLOT_BUSY && job_prg_done[0]) begin
-      done_now[0] = 1'b1;
+    done_now = slot_done_pending | (slot_busy & job_prg_done);
+    for (done_s = 0; done_s < JOB_SLOTS; done_s = done_s + 1) begin
+      done_emit[done_s] = done_now[done_s];
+      for (lower_s = 0; lower_s < done_s; lower_s = lower_s + 1) begin
+        if (done_now[lower_s] &&
+            slot_owner[lower_s*CTX_W+:CTX_W] == slot_owner[done_s*CTX_W+:CTX_W]) begin
+          done_emit[done_s] = 1'b0;
+        end
+      end
     end
-    if (slot_state[2+:2] == SLOT_BUSY && job_prg_done[1]) begin
-      done_now[1] = 1'b1;
-    end
-    done_emit[0] = done_now[0];
-    done_emit[1] = done_now[1] &&
-        !(done_now[0] && slot_owner[0+:CTX_W] == slot_owner[CTX_W+:CTX_W]);
     prod_done = {CONTEXTS{1'b0}};
     for (c = 0; c < CONTEXTS; c = c + 1) begin
-      if ((done_emit[0] && slot_owner[0+:CTX_W] == c[CTX_W-1:0]) ||
-          (done_emit[1] && slot_owner[CTX_W+:CTX_W] == c[CTX_W-1:0])) begin
-        prod_done[c] = 1'b1;
+      for (done_s = 0; done_s < JOB_SLOTS; done_s = done_s + 1) begin
+        if (done_emit[done_s] && slot_owner[done_s*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
+          prod_done[c] = 1'b1;
+        end
       end
     end
   end
 
   // slot state
-  reg [2*2-1:0] slot_state_next;
+  reg [JOB_SLOTS*SLOT_STATE_W-1:0] slot_state_next;
   reg [JOB_SLOTS*CTX_W-1:0] slot_owner_next;
   reg [JOB_SLOTS-1:0] slot_done_pending_next;
   integer s;
@@ -109,33 +158,25 @@ module sjp_ctx_lane_arb (
     slot_owner_next = slot_owner;
     slot_done_pending_next = slot_done_pending;
     for (s = 0; s < JOB_SLOTS; s = s + 1) begin
-      case (slot_state[s*2+:2])
-        SLOT_OFFER: begin
-          if (job_prg_ready[s]) begin
-            slot_state_next[s*2+:2] = SLOT_BUSY;
-          end
-        end
-        SLOT_BUSY: begin
-          if (done_emit[s]) begin
-            slot_state_next[s*2+:2]   = SLOT_IDLE;
-            slot_done_pending_next[s] = 1'b0;
-          end else if (done_now[s]) begin
-            slot_done_pending_next[s] = 1'b1;
-          end
-        end
-        default: begin
-        end
-      endcase
+      if (slot_offer[s] && job_prg_ready[s]) begin
+        slot_state_next[s*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_BUSY;
+      end
+      if (slot_busy[s] && done_emit[s]) begin
+        slot_state_next[s*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_IDLE;
+        slot_done_pending_next[s] = 1'b0;
+      end else if (slot_busy[s] && done_now[s]) begin
+        slot_done_pending_next[s] = 1'b1;
+      end
     end
-    if (grant_found && grant_free) begin
-      slot_state_next[grant_slot*2+:2] = SLOT_OFFER;
+    if (grant_fire) begin
+      slot_state_next[grant_slot*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_OFFER;
       slot_owner_next[grant_slot*CTX_W+:CTX_W] = grant_ctx;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_state        <= {2 * 2{1'b0}};
+      slot_state        <= {JOB_SLOTS * SLOT_STATE_W{1'b0}};
       slot_owner        <= {JOB_SLOTS * CTX_W{1'b0}};
       slot_done_pending <= {JOB_SLOTS{1'b0}};
       last_grant        <= {CTX_W{1'b1}};
@@ -143,7 +184,7 @@ module sjp_ctx_lane_arb (
       slot_state        <= slot_state_next;
       slot_owner        <= slot_owner_next;
       slot_done_pending <= slot_done_pending_next;
-      if (grant_found && grant_free) begin
+      if (grant_fire) begin
         last_grant <= grant_ctx;
       end
     end
@@ -151,13 +192,12 @@ module sjp_ctx_lane_arb (
 
   // offered descriptor
   always @(posedge clk) begin
-    if (grant_found && grant_free) begin
+    if (grant_fire) begin
       slot_desc[grant_slot*PRG_W+:PRG_W] <= prod_desc[grant_ctx*PRG_W+:PRG_W];
     end
   end
 
-  assign job_prg_valid[0] = (slot_state[0+:2] == SLOT_OFFER);
-  assign job_prg_valid[1] = (slot_state[2+:2] == SLOT_OFFER);
-  assign job_prg_desc = slot_desc;
+  assign job_prg_valid = slot_offer;
+  assign job_prg_desc  = slot_desc;
 
 endmodule

@@ -5,7 +5,7 @@
 // oldest startable key load can go to key setup, all in the same cycle for
 // different contexts. Finished heads of context order post their completions
 // in the order in which they became ready to post. The lane arbiter below
-// hands the sequencer's two job slots round-robin to the contexts' products.
+// hands the sequencer's job slots round-robin to the contexts' products.
 module sjp_ctxmgr (
     clk,
     rst_n,
@@ -144,10 +144,10 @@ module sjp_ctxmgr (
   output [CONTEXTS-1:0] prod_done;
 
   // sequencer job slots
-  output [1:0] job_prg_valid;
-  output [2*PRG_W-1:0] job_prg_desc;
-  input [1:0] job_prg_ready;
-  input [1:0] job_prg_done;
+  output [JOB_SLOTS-1:0] job_prg_valid;
+  output [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
+  input [JOB_SLOTS-1:0] job_prg_ready;
+  input [JOB_SLOTS-1:0] job_prg_done;
 
   localparam DEPTH = 16;
   localparam INDEX_W = 4;
@@ -221,6 +221,7 @@ module sjp_ctxmgr (
 
   // Key setup state
   reg load_busy;
+  reg load_zeroizing;
   reg [INDEX_W-1:0] load_entry;
   reg zero_busy;
 
@@ -394,6 +395,7 @@ module sjp_ctxmgr (
   reg [      4*CONTEXTS-1:0] job_op_next;
   reg [ BANK_W*CONTEXTS-1:0] job_bank_next;
   reg                        load_busy_next;
+  reg                        load_zeroizing_next;
   reg [         INDEX_W-1:0] load_entry_next;
   reg                        load_valid_next;
   reg [           CTX_W-1:0] load_ctx_next;
@@ -423,6 +425,7 @@ module sjp_ctxmgr (
     job_op_next = job_op;
     job_bank_next = job_bank;
     load_busy_next = load_busy;
+    load_zeroizing_next = load_zeroizing;
     load_entry_next = load_entry;
     load_valid_next = load_valid;
     load_ctx_next = load_ctx;
@@ -463,7 +466,7 @@ module sjp_ctxmgr (
     if (load_valid && load_ready) begin
       load_valid_next = 1'b0;
     end
-    if (load_done && load_busy) begin
+    if (load_done && load_busy && !load_zeroizing) begin
       load_busy_next = 1'b0;
       load_abort_next = 1'b0;
       entry_phase_next[load_entry*2+:2] = PHASE_DONE;
@@ -471,9 +474,12 @@ module sjp_ctxmgr (
       if (load_abort) begin
         // An abort that reached us before the done wins. Key setup may have
         // finished the load before it saw the abort, so a good key is
-        // zeroized here instead.
+        // zeroized here instead, and the load runs on until that is done.
         entry_status_next[load_entry*3+:3] = ST_ABORTED;
         if (load_status == ST_OK) begin
+          load_busy_next = 1'b1;
+          load_zeroizing_next = 1'b1;
+          entry_phase_next[load_entry*2+:2] = PHASE_RUN;
           zero_request_next[load_bank] = 1'b1;
         end else begin
           slot_state_next[load_bank*3+:3] = BANK_EMPTY;
@@ -494,6 +500,11 @@ module sjp_ctxmgr (
     if (zero_done && zero_busy) begin
       zero_busy_next = 1'b0;
       slot_state_next[zero_bank*3+:3] = BANK_EMPTY;
+      if (load_zeroizing && zero_bank == load_bank) begin
+        load_busy_next = 1'b0;
+        load_zeroizing_next = 1'b0;
+        entry_phase_next[load_entry*2+:2] = PHASE_DONE;
+      end
     end
     if (!zero_busy && zero_found) begin
       zero_busy_next = 1'b1;
@@ -507,7 +518,7 @@ module sjp_ctxmgr (
       if (ctx_running[abort_ctx] && !job_done[abort_ctx]) begin
         job_abort_next[abort_ctx] = 1'b1;
       end
-      if (load_busy && !load_done && load_ctx == abort_ctx) begin
+      if (load_busy && !load_done && !load_zeroizing && load_ctx == abort_ctx) begin
         load_abort_next = 1'b1;
         slot_state_next[load_bank*3+:3] = BANK_ZEROIZING;
       end
@@ -574,32 +585,33 @@ module sjp_ctxmgr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_phase   <= {2 * DEPTH{1'b0}};
-      entry_status  <= {3 * DEPTH{1'b0}};
-      slot_state    <= {3 * BANKS{1'b0}};
-      shadow        <= {CONTEXTS{1'b1}};
-      slot_pinned   <= {BANKS{1'b0}};
-      zero_request  <= {BANKS{1'b0}};
-      ctx_running   <= {CONTEXTS{1'b0}};
-      ctx_job_entry <= {CONTEXTS * INDEX_W{1'b0}};
-      ctx_job_slot  <= {CONTEXTS{1'b0}};
-      job_valid     <= {CONTEXTS{1'b0}};
-      job_abort     <= {CONTEXTS{1'b0}};
-      job_op        <= {4 * CONTEXTS{1'b0}};
-      job_bank      <= {BANK_W * CONTEXTS{1'b0}};
-      load_busy     <= 1'b0;
-      load_entry    <= {INDEX_W{1'b0}};
-      load_valid    <= 1'b0;
-      load_ctx      <= {CTX_W{1'b0}};
-      load_bank     <= {BANK_W{1'b0}};
-      load_abort    <= 1'b0;
-      zero_busy     <= 1'b0;
-      zero_valid    <= 1'b0;
-      zero_bank     <= {BANK_W{1'b0}};
-      bank_words    <= {WORDS_W * BANKS{1'b0}};
-      bank_class    <= {CLASS_W * BANKS{1'b0}};
-      bank_ebits    <= {7 * BANKS{1'b0}};
-      bank_e        <= {64 * BANKS{1'b0}};
+      entry_phase    <= {2 * DEPTH{1'b0}};
+      entry_status   <= {3 * DEPTH{1'b0}};
+      slot_state     <= {3 * BANKS{1'b0}};
+      shadow         <= {CONTEXTS{1'b1}};
+      slot_pinned    <= {BANKS{1'b0}};
+      zero_request   <= {BANKS{1'b0}};
+      ctx_running    <= {CONTEXTS{1'b0}};
+      ctx_job_entry  <= {CONTEXTS * INDEX_W{1'b0}};
+      ctx_job_slot   <= {CONTEXTS{1'b0}};
+      job_valid      <= {CONTEXTS{1'b0}};
+      job_abort      <= {CONTEXTS{1'b0}};
+      job_op         <= {4 * CONTEXTS{1'b0}};
+      job_bank       <= {BANK_W * CONTEXTS{1'b0}};
+      load_busy      <= 1'b0;
+      load_zeroizing <= 1'b0;
+      load_entry     <= {INDEX_W{1'b0}};
+      load_valid     <= 1'b0;
+      load_ctx       <= {CTX_W{1'b0}};
+      load_bank      <= {BANK_W{1'b0}};
+      load_abort     <= 1'b0;
+      zero_busy      <= 1'b0;
+      zero_valid     <= 1'b0;
+      zero_bank      <= {BANK_W{1'b0}};
+      bank_words     <= {WORDS_W * BANKS{1'b0}};
+      bank_class     <= {CLASS_W * BANKS{1'b0}};
+      bank_ebits     <= {7 * BANKS{1'b0}};
+      bank_e         <= {64 * BANKS{1'b0}};
     end else begin
       entry_phase <= entry_phase_next;
       entry_status <= entry_status_next;
@@ -615,6 +627,7 @@ module sjp_ctxmgr (
       job_op <= job_op_next;
       job_bank <= job_bank_next;
       load_busy <= load_busy_next;
+      load_zeroizing <= load_zeroizing_next;
       load_entry <= load_entry_next;
       load_valid <= load_valid_next;
       load_ctx <= load_ctx_next;

@@ -2,6 +2,8 @@
 // shared lanes, exit from Montgomery form and reverse conversion. The ladder
 // runs a fixed sequence of products set only by the exponent length, and an
 // exponent bit only chooses which vector ids the two products of a step use.
+// The next step's first product is offered as soon as the current step's
+// products are accepted, and the sequencer holds it until its operands land.
 // An abort is taken at the next product boundary, after which we drain our
 // outstanding products and conversions and complete ABORTED.
 module sjp_exp_job (
@@ -112,6 +114,10 @@ module sjp_exp_job (
   localparam [STEP_W-1:0] STEP_LADDER = 2'd2;
   localparam [STEP_W-1:0] STEP_EXIT = 2'd3;
 
+  // products accepted in the current step, and products not yet done
+  localparam ISSUED_W = 2;
+  localparam OUTSTANDING_W = $clog2(JOB_SLOTS + 1);
+
   // vectors of this context
   localparam [VEC_W-1:0] VEC_BASE = CONTEXT * CTX_VECS;
   localparam [VEC_W-1:0] VEC_INPUT = VEC_BASE;
@@ -129,8 +135,8 @@ module sjp_exp_job (
   reg exp_set;
   reg [5:0] exp_steps_left;
   reg [63:0] exp_bits;
-  reg [1:0] exp_issued;
-  reg [1:0] exp_outstanding;
+  reg [ISSUED_W-1:0] exp_issued;
+  reg [OUTSTANDING_W-1:0] exp_outstanding;
   reg exp_abort_seen;
 
   reg [BANK_W-1:0] exp_bank;
@@ -146,8 +152,9 @@ module sjp_exp_job (
   reg set_next;
   reg [5:0] steps_left_next;
   reg [63:0] bits_next;
-  reg [1:0] issued_next;
-  reg [1:0] outstanding_next;
+  reg [ISSUED_W-1:0] issued_next;
+  reg [OUTSTANDING_W-1:0] outstanding_next;
+  reg operands_known;
   reg finish;
   reg [2:0] finish_status;
   reg valid_next;
@@ -170,10 +177,24 @@ module sjp_exp_job (
   assign exp_in_vec = VEC_INPUT;
   assign exp_out_vec = VEC_OUTPUT;
 
-  function [1:0] step_products;
+  function [ISSUED_W-1:0] step_products;
     input [STEP_W-1:0] step;
     begin
       step_products = (step == STEP_LADDER) ? 2'd2 : 2'd1;
+    end
+  endfunction
+
+  // The square and a ladder step's R0*R1 read every vector that the step
+  // before writes, so they wait behind all of its products whatever the
+  // bits. The ladder's second product and the exit read only one of them,
+  // and which one depends on the bits, so they are offered only once no
+  // product of an earlier step is left. That keeps the schedule independent
+  // of the exponent.
+  function reads_all;
+    input [STEP_W-1:0] step;
+    input index;
+    begin
+      reads_all = (step == STEP_SQUARE) || (step == STEP_LADDER && !index);
     end
   endfunction
 
@@ -251,8 +272,9 @@ module sjp_exp_job (
     set_next = exp_set;
     steps_left_next = exp_steps_left;
     bits_next = exp_bits;
-    issued_next = exp_issued + {1'b0, product_handshake};
-    outstanding_next = exp_outstanding + {1'b0, product_handshake} - {1'b0, prod_done};
+    issued_next = exp_issued + {{(ISSUED_W - 1) {1'b0}}, product_handshake};
+    outstanding_next = exp_outstanding + {{(OUTSTANDING_W - 1) {1'b0}}, product_handshake} -
+        {{(OUTSTANDING_W - 1) {1'b0}}, prod_done};
     finish = 1'b0;
     finish_status = ST_OK;
 
@@ -294,30 +316,40 @@ module sjp_exp_job (
             state_next = S_PRODUCT;
             step_next = STEP_MAP;
             set_next = 1'b0;
-            issued_next = 2'd0;
+            issued_next = {ISSUED_W{1'b0}};
           end
         end
       end
 
+      // A step ends when its last product is accepted. Only the reverse
+      // conversion and an abort wait for the products to be done.
       S_PRODUCT: begin
-        if (!product_hold && (outstanding_next == 2'd0)) begin
-          if (exp_abort) begin
+        if (exp_abort) begin
+          if (!product_hold && (outstanding_next == {OUTSTANDING_W{1'b0}})) begin
             finish = 1'b1;
             finish_status = ST_ABORTED;
-          end else if (issued_next == step_products(exp_step)) begin
-            issued_next = 2'd0;
-            case (exp_step)
-              STEP_MAP: step_next = STEP_SQUARE;
-              STEP_SQUARE: step_next = (exp_steps_left != 6'd0) ? STEP_LADDER : STEP_EXIT;
-              STEP_LADDER: begin
-                set_next = !exp_set;
-                steps_left_next = exp_steps_left - 6'd1;
-                bits_next = {exp_bits[62:0], 1'b0};
-                step_next = (exp_steps_left != 6'd1) ? STEP_LADDER : STEP_EXIT;
-              end
-              default: state_next = S_REVERSE_REQ;
-            endcase
           end
+        end else if (issued_next == step_products(exp_step)) begin
+          case (exp_step)
+            STEP_MAP: begin
+              step_next   = STEP_SQUARE;
+              issued_next = {ISSUED_W{1'b0}};
+            end
+            STEP_SQUARE: begin
+              step_next   = (exp_steps_left != 6'd0) ? STEP_LADDER : STEP_EXIT;
+              issued_next = {ISSUED_W{1'b0}};
+            end
+            STEP_LADDER: begin
+              set_next = !exp_set;
+              steps_left_next = exp_steps_left - 6'd1;
+              bits_next = {exp_bits[62:0], 1'b0};
+              step_next = (exp_steps_left != 6'd1) ? STEP_LADDER : STEP_EXIT;
+              issued_next = {ISSUED_W{1'b0}};
+            end
+            default: begin
+              if (outstanding_next == {OUTSTANDING_W{1'b0}}) state_next = S_REVERSE_REQ;
+            end
+          endcase
         end
       end
 
@@ -344,11 +376,12 @@ module sjp_exp_job (
 
     if (finish) state_next = S_IDLE;
 
-    // A held request stays; otherwise we present the next product of the
-    // step at once, so both products of a ladder step reach the arbiter
-    // back to back.
+    // A held request stays. Otherwise the next product is presented at once,
+    // unless it has to wait for the products of an earlier step.
+    operands_known = reads_all(step_next, issued_next[0]) ||
+        ({{(OUTSTANDING_W + 1 - ISSUED_W) {1'b0}}, issued_next} >= {1'b0, outstanding_next});
     valid_next = product_hold || ((state_next == S_PRODUCT) && !exp_abort &&
-        (issued_next != step_products(step_next)));
+        (issued_next != step_products(step_next)) && operands_known);
   end
 
   // job registers
@@ -378,8 +411,8 @@ module sjp_exp_job (
       exp_set <= 1'b0;
       exp_steps_left <= 6'd0;
       exp_bits <= 64'd0;
-      exp_issued <= 2'd0;
-      exp_outstanding <= 2'd0;
+      exp_issued <= {ISSUED_W{1'b0}};
+      exp_outstanding <= {OUTSTANDING_W{1'b0}};
       exp_abort_seen <= 1'b0;
       job_done <= 1'b0;
       job_status <= ST_OK;

@@ -72,10 +72,10 @@ module tb_sjp_ctxmgr;
   logic [CONTEXTS*PRG_W-1:0] prod_desc;
   wire [CONTEXTS-1:0] prod_ready;
   wire [CONTEXTS-1:0] prod_done;
-  wire [1:0] job_prg_valid;
-  wire [2*PRG_W-1:0] job_prg_desc;
-  logic [1:0] job_prg_ready;
-  logic [1:0] job_prg_done;
+  wire [JOB_SLOTS-1:0] job_prg_valid;
+  wire [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
+  logic [JOB_SLOTS-1:0] job_prg_ready;
+  logic [JOB_SLOTS-1:0] job_prg_done;
 
   sjp_ctxmgr #(
       .LANES(LANES),
@@ -191,6 +191,9 @@ module tb_sjp_ctxmgr;
   int job_issued[int];  // serial -> cycle the job went to the controller
   logic [31:0] job_key[int];  // serial -> key the job ran with
   int load_finished[int];
+  logic [BANK_W-1:0] load_bank_of[int];
+  bit check_abort_cleared = 0;
+  int late_abort_hits = 0;
 
   // Reference state per context, advanced at completion in push order
   logic [31:0] model_active[CONTEXTS];
@@ -224,11 +227,19 @@ module tb_sjp_ctxmgr;
   int prod_count[CONTEXTS];
   int prod_expected_done[CONTEXTS];
   int prod_seen_done[CONTEXTS];
+  int prod_serial[CONTEXTS];
 
-  // Sequencer stand-in
-  int seq_busy[2];
-  logic [CTX_W-1:0] seq_ctx[2];
+  // Sequencer stand-in. A product carries its context in the low bits of
+  // the descriptor and its number within the context above them.
+  localparam SERIAL_LSB = CTX_W;
+  int seq_busy[JOB_SLOTS];
+  logic [CTX_W-1:0] seq_ctx[JOB_SLOTS];
   int seq_latency_max = 30;
+  int seq_ready_percent = 100;
+  bit seq_finish_together = 0;
+  int seq_accepted[CONTEXTS];
+  int seq_most_held[CONTEXTS];
+  int seq_joint_dones = 0;
 
   // Lane arbiter reference
   int rr_last = CONTEXTS - 1;
@@ -273,6 +284,10 @@ module tb_sjp_ctxmgr;
           ST_ABORTED: begin
             if (!before_abort) error($sformatf("load %0d ABORTED without abort", p.serial));
             if (load_started.exists(p.serial)) model_staged[c] = 0;
+            if (check_abort_cleared && load_bank_of.exists(p.serial) &&
+                bank_state[load_bank_of[p.serial][BANK_W-1:1]*8+load_bank_of[p.serial][0]*4+:3]
+                != BANK_EMPTY)
+              error($sformatf("aborted load %0d completed before its slot was cleared", p.serial));
           end
           ST_KEY_INVALID: begin
             if (p.src[2:0] != WANT_INVALID) error($sformatf("load %0d KEY_INVALID", p.serial));
@@ -353,18 +368,19 @@ module tb_sjp_ctxmgr;
       job_ready <= '0;
       job_done <= '0;
       prod_valid <= '0;
-      job_prg_ready <= 2'b00;
-      job_prg_done <= 2'b00;
+      job_prg_ready <= '0;
+      job_prg_done <= '0;
       ks_busy = 0;
       zero_busy = 0;
-      seq_busy[0] = 0;
-      seq_busy[1] = 0;
+      for (s = 0; s < JOB_SLOTS; s++) seq_busy[s] = 0;
       rr_last = CONTEXTS - 1;
       for (c = 0; c < CONTEXTS; c++) begin
         exp_busy[c] = 0;
         exp_outstanding[c] = 0;
         prod_expected_done[c] = 0;
         prod_seen_done[c] = 0;
+        prod_serial[c] = 0;
+        seq_accepted[c] = 0;
       end
     end else begin
       // host pushes and aborts
@@ -421,6 +437,7 @@ module tb_sjp_ctxmgr;
         ks_count = $urandom_range(ks_latency_max, ks_latency_min);
         ks_drain = -1;
         load_started[ks_serial] = cycle;
+        load_bank_of[ks_serial] = load_bank;
         load_order.push_back(load_ctx);
         if (load_bank[0] != bank_state[load_ctx*8+7])
           error("load into a slot other than the shadow");
@@ -464,6 +481,9 @@ module tb_sjp_ctxmgr;
         end
       end
 
+      // key setup finished a good key as the abort reached it
+      if (load_done && load_status == ST_OK && load_abort) late_abort_hits++;
+
       // key setup: zeroize
       zero_done <= 0;
       if (zero_valid && zero_ready) begin
@@ -487,33 +507,78 @@ module tb_sjp_ctxmgr;
         end
       end
 
-      // sequencer job slots
-      job_prg_done <= 2'b00;
-      for (s = 0; s < 2; s++) begin
+      // sequencer job slots, which take each context's products in order
+      job_prg_done <= '0;
+      for (s = 0; s < JOB_SLOTS; s++) begin
         if (job_prg_valid[s] && job_prg_ready[s]) begin
+          int serial;
+          int held;
           seq_busy[s] = $urandom_range(seq_latency_max, 3);
-          seq_ctx[s]  = job_prg_desc[s*PRG_W+:CTX_W];
-        end else if (seq_busy[s] > 0) begin
-          seq_busy[s]--;
-          if (seq_busy[s] == 0) begin
-            job_prg_done[s] <= 1'b1;
-            prod_expected_done[seq_ctx[s]]++;
+          seq_ctx[s] = job_prg_desc[s*PRG_W+:CTX_W];
+          serial = int'(job_prg_desc[s*PRG_W+SERIAL_LSB+:16]);
+          if (serial != seq_accepted[seq_ctx[s]] % 65536)
+            error($sformatf(
+                  "context %0d product %0d accepted, program order expects %0d",
+                  seq_ctx[s],
+                  serial,
+                  seq_accepted[seq_ctx[s]]
+                  ));
+          seq_accepted[seq_ctx[s]]++;
+          held = 0;
+          for (int t = 0; t < JOB_SLOTS; t++) begin
+            if ((seq_busy[t] > 0 || t == s) && seq_ctx[t] == seq_ctx[s]) held++;
           end
+          if (held > seq_most_held[seq_ctx[s]]) seq_most_held[seq_ctx[s]] = held;
+        end else if (seq_busy[s] > 1) begin
+          seq_busy[s]--;
         end
       end
-      job_prg_ready[0] <= (seq_busy[0] == 0) && !(job_prg_valid[0] && job_prg_ready[0]);
-      job_prg_ready[1] <= (seq_busy[1] == 0) && !(job_prg_valid[1] && job_prg_ready[1]);
 
-      // lane arbiter reference: each grant goes to the first waiting context after the last
+      // Every slot at its last cycle finishes now, or in the joint mode only
+      // once no busy slot has cycles left, so that slots finish together.
+      begin
+        bit finish_now;
+        int finishing;
+        finish_now = 1;
+        finishing = 0;
+        for (s = 0; s < JOB_SLOTS; s++) begin
+          if (seq_busy[s] > 1 || (seq_busy[s] == 1 && job_prg_valid[s] && job_prg_ready[s]))
+            finish_now = 0;
+        end
+        for (s = 0; s < JOB_SLOTS; s++) begin
+          if (seq_busy[s] == 1 && !(job_prg_valid[s] && job_prg_ready[s]) &&
+              (finish_now || !seq_finish_together)) begin
+            seq_busy[s] = 0;
+            job_prg_done[s] <= 1'b1;
+            prod_expected_done[seq_ctx[s]]++;
+            finishing++;
+          end
+        end
+        if (finishing > 1) seq_joint_dones++;
+      end
+      for (s = 0; s < JOB_SLOTS; s++) begin
+        job_prg_ready[s] <= (seq_busy[s] == 0) && !(job_prg_valid[s] && job_prg_ready[s]) &&
+            ($urandom_range(99) < seq_ready_percent);
+      end
+
+      // Lane arbiter reference: each grant goes to the first waiting context
+      // after the last, skipping a context whose last product is still offered
       found = 0;
       for (c = 0; c < CONTEXTS; c++) begin
         if (prod_ready[c]) begin
           int expected;
+          bit [CONTEXTS-1:0] held_back;
           found++;
           if (!prod_valid[c]) error("product granted without valid");
+          held_back = '0;
+          for (int t = 0; t < JOB_SLOTS; t++) begin
+            if (job_prg_valid[t] && !job_prg_ready[t]) held_back[job_prg_desc[t*PRG_W+:CTX_W]] = 1;
+          end
+          if (held_back[c]) error($sformatf("context %0d granted while its product waits", c));
           expected = -1;
           for (int o = 1; o <= CONTEXTS; o++) begin
-            if (expected < 0 && prod_valid[(rr_last+o)%CONTEXTS])
+            if (expected < 0 && prod_valid[(rr_last+o)%CONTEXTS] &&
+                !held_back[(rr_last+o)%CONTEXTS])
               expected = (rr_last + o) % CONTEXTS;
           end
           if (expected != c) error($sformatf("grant to %0d, round-robin expects %0d", c, expected));
@@ -561,9 +626,12 @@ module tb_sjp_ctxmgr;
                   ));
         end else if (exp_busy[c]) begin
           if (job_abort[c]) exp_remaining[c] = 0;
-          if (exp_remaining[c] > 0 && !prod_valid[c] && exp_outstanding[c] < 2) begin
+          if (exp_remaining[c] > 0 && !prod_valid[c] && exp_outstanding[c] < JOB_SLOTS) begin
             prod_valid[c] <= 1'b1;
-            prod_desc[c*PRG_W+:PRG_W] <= PRG_W'(c);
+            prod_desc[c*PRG_W+:PRG_W] <= '0;
+            prod_desc[c*PRG_W+:CTX_W] <= c[CTX_W-1:0];
+            prod_desc[c*PRG_W+SERIAL_LSB+:16] <= 16'(prod_serial[c]);
+            prod_serial[c]++;
             exp_remaining[c]--;
           end else if (exp_remaining[c] == 0 && !prod_valid[c] && exp_outstanding[c] == 0 &&
                        !(prod_valid[c] && prod_ready[c])) begin
@@ -680,8 +748,7 @@ module tb_sjp_ctxmgr;
       prod_seen_done[c] = 0;
     end
     for (int b = 0; b < BANKS; b++) bank_content[b] = 0;
-    seq_busy[0] = 0;
-    seq_busy[1] = 0;
+    for (int s = 0; s < JOB_SLOTS; s++) seq_busy[s] = 0;
     cmd_valid   = 0;
     abort_valid = 0;
     repeat (3) @(posedge clk);
@@ -882,6 +949,30 @@ module tb_sjp_ctxmgr;
     check_banks();
     check_test("abort_running_load", e);
 
+    // An abort that meets a load just as key setup finishes it with a good
+    // key: the key is zeroized and the load completes ABORTED only then.
+    e = errors;
+    ks_latency_min = 40;
+    ks_latency_max = 40;
+    late_abort_hits = 0;
+    check_abort_cleared = 1;
+    for (int d = 0; d < 10; d++) begin
+      s0 = serial_next;
+      load(1);
+      while (!load_started.exists(s0)) @(posedge clk);
+      repeat (34 + d) @(posedge clk);
+      abort(1);
+      wait_idle();
+      if (status_of[s0] != ST_ABORTED && status_of[s0] != ST_OK)
+        error($sformatf("late abort %0d: load status %0d", d, status_of[s0]));
+      check_banks();
+    end
+    check_abort_cleared = 0;
+    ks_latency_min = 20;
+    ks_latency_max = 200;
+    if (late_abort_hits == 0) error("no abort met a load as it finished");
+    check_test("abort_at_load_finish", e);
+
     // abort of an idle context does nothing; other contexts are untouched
     e  = errors;
     s0 = serial_next;
@@ -913,6 +1004,51 @@ module tb_sjp_ctxmgr;
     check_banks();
     check_test("lane_round_robin", e);
 
+    // a lone context fills every job slot
+    e = errors;
+    for (c = 0; c < CONTEXTS; c++) seq_most_held[c] = 0;
+    seq_latency_max = 60;
+    job(3, 24);
+    wait_idle();
+    seq_latency_max = 30;
+    if (seq_most_held[3] != JOB_SLOTS)
+      error($sformatf("lone context held %0d slots at most, expected %0d", seq_most_held[3],
+                      JOB_SLOTS));
+    check_test("lone_context_fills_slots", e);
+
+    // The sequencer takes offers late, so a context's next product is
+    // granted while its previous one may still be offered. The sequencer
+    // stand-in checks the order of acceptance.
+    e = errors;
+    seq_ready_percent = 25;
+    job(1, 40);
+    job(2, 40);
+    job(CONTEXTS - 1, 40);
+    wait_idle();
+    job(2, 60);
+    wait_idle();
+    seq_ready_percent = 100;
+    check_test("program_order_slow_acceptance", e);
+
+    // slots of one context finish in the same cycle, and every done still
+    // reaches that context once
+    e = errors;
+    seq_finish_together = 1;
+    seq_joint_dones = 0;
+    job(0, 30);
+    wait_idle();
+    job(1, 30);
+    job(2, 30);
+    wait_idle();
+    seq_finish_together = 0;
+    if (seq_joint_dones == 0) error("no two slots finished in the same cycle");
+    for (c = 0; c < CONTEXTS; c++) begin
+      if (prod_seen_done[c] != prod_expected_done[c])
+        error($sformatf("context %0d saw %0d product dones, the sequencer gave %0d", c,
+                        prod_seen_done[c], prod_expected_done[c]));
+    end
+    check_test("done_routing_joint_finish", e);
+
     // a full completion queue holds every completion back and loses none
     e = errors;
     cpl_ready_percent = 0;
@@ -932,6 +1068,7 @@ module tb_sjp_ctxmgr;
     // random traffic with aborts and completion backpressure
     e = errors;
     cpl_ready_percent = 40;
+    seq_ready_percent = 70;
     for (int n = 0; n < 3000; n++) begin
       int r;
       c = $urandom_range(CONTEXTS - 1);
@@ -949,6 +1086,7 @@ module tb_sjp_ctxmgr;
     end
     wait_idle(2000000);
     cpl_ready_percent = 100;
+    seq_ready_percent = 100;
     check_banks();
     for (c = 0; c < CONTEXTS; c++) begin
       if (pushed[c].size() != 0) error($sformatf("ctx %0d lost completions", c));

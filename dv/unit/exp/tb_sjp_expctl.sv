@@ -26,11 +26,14 @@ module tb_sjp_expctl;
     ABORT_DELAY,
     ABORT_AT_PRODUCT,
     ABORT_AT_FC,
-    ABORT_AT_RC
+    ABORT_AT_RC,
+    ABORT_IN_FLIGHT
   } abort_plan_t;
 
+  // a product as granted: grant and start cycles relative to the job start
   typedef struct {
     int cycle;
+    int start;
     bit [1:0] x_src;
     bit [1:0] y_src;
     bit square;
@@ -72,6 +75,9 @@ module tb_sjp_expctl;
     bit result_written;
     num_t result;
     trace_t trace[$];
+    int most_in_flight;
+    int early_grants;
+    int in_flight_at_abort;
   endclass
 
   // banks
@@ -327,19 +333,27 @@ module tb_sjp_expctl;
     by_dst[job.dst] = job;
   endtask
 
-  // stand-in state
+  // Stand-in state. A job slot holds its product from the grant until it is
+  // done. Like the sequencer, a product starts only when no older product
+  // still has to write a vector that it reads, read a vector that it writes,
+  // or write a vector that it writes. It reads its operands when it starts.
   typedef struct {
     bit busy;
+    bit started;
     int ctx;
     int left;
     int bank;
+    int age;
+    int index;
+    bit [PRG_W-1:0] desc;
     num_t x;
     num_t y;
     int z;
     exp_job job;
   } slot_t;
 
-  slot_t slot[2];
+  slot_t slot[JOB_SLOTS];
+  int grant_age;
   int done_pending[CONTEXTS];
   int lane_pointer;
   bit [CONTEXTS-1:0] prev_hold;
@@ -380,7 +394,7 @@ module tb_sjp_expctl;
     end
 
     // outstanding work of the job
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
       if (slot[s].busy && slot[s].ctx == job.ctx) begin
         error($sformatf("%s: done while a product is in slot %0d", tag, s));
         return;
@@ -519,6 +533,13 @@ module tb_sjp_expctl;
             ABORT_AT_PRODUCT: fire = (job.products >= job.abort_value);
             ABORT_AT_FC: fire = job.fc_seen && (cycle - job.start_cycle >= job.abort_value);
             ABORT_AT_RC: fire = job.rc_seen && (cycle - job.rc_accept_cycle >= job.abort_value);
+            ABORT_IN_FLIGHT: begin
+              int in_flight;
+              in_flight = 0;
+              for (int s = 0; s < JOB_SLOTS; s++) if (slot[s].busy && slot[s].job == job) in_flight++;
+              fire = (in_flight >= job.abort_value);
+              if (fire) job.in_flight_at_abort = in_flight;
+            end
             default: fire = 0;
           endcase
           if (fire) begin
@@ -531,9 +552,9 @@ module tb_sjp_expctl;
         end
       end
 
-      // lane slots finish
-      for (int s = 0; s < 2; s++) begin
-        if (slot[s].busy) begin
+      // lane slots finish, then waiting products start oldest first
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (slot[s].busy && slot[s].started) begin
           slot[s].left--;
           if (slot[s].left <= 0) begin
             vec_value[slot[s].z] = montgomery(slot[s].x, slot[s].y, slot[s].bank);
@@ -542,6 +563,16 @@ module tb_sjp_expctl;
             slot[s].busy = 0;
           end
         end
+      end
+      for (int n = 0; n < JOB_SLOTS; n++) begin
+        int pick;
+        pick = -1;
+        for (int s = 0; s < JOB_SLOTS; s++) begin
+          if (slot[s].busy && !slot[s].started && !blocked(s) &&
+              (pick < 0 || slot[s].age < slot[pick].age))
+            pick = s;
+        end
+        if (pick >= 0) start_product(pick);
       end
       for (int c = 0; c < CONTEXTS; c++) begin
         prod_done[c] = 1'b0;
@@ -553,7 +584,7 @@ module tb_sjp_expctl;
 
       // lane arbiter: each free slot takes one context, round-robin
       prod_ready = '0;
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < JOB_SLOTS; s++) begin
         if (!slot[s].busy && $urandom_range(1, 100) <= ready_percent) begin
           for (int k = 0; k < CONTEXTS; k++) begin
             int c;
@@ -581,11 +612,56 @@ module tb_sjp_expctl;
     end
   end
 
+  // Step of product i of a job: the map, the square, one per ladder bit and
+  // the exit.
+  function automatic int step_of(exp_job job, int index);
+    if (index < 2) return index;
+    if (index == product_count(job.ebits) - 1) return job.ebits + 1;
+    return 2 + (index - 2) / 2;
+  endfunction
+
+  function automatic bit reads_vector(bit [PRG_W-1:0] desc, int vec);
+    return (desc[PRG_X_SRC+:2] == SRC_WRAM && int'(desc[PRG_X+:VEC_W]) == vec) ||
+        (desc[PRG_Y_SRC+:2] == SRC_WRAM && int'(desc[PRG_Y+:VEC_W]) == vec);
+  endfunction
+
+  // read after write, write after write and write after read against every
+  // older product still in a slot
+  function automatic bit blocked(int s);
+    for (int t = 0; t < JOB_SLOTS; t++) begin
+      if (t != s && slot[t].busy && slot[t].age < slot[s].age) begin
+        if (reads_vector(slot[s].desc, slot[t].z)) return 1;
+        if (slot[s].z == slot[t].z) return 1;
+        if (!slot[t].started && reads_vector(slot[t].desc, slot[s].z)) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic start_product(int s);
+    exp_job job;
+    bit ok;
+    job = slot[s].job;
+    ok = operand(job, slot[s].desc[PRG_X_SRC+:2], int'(slot[s].desc[PRG_X+:VEC_W]), job.bank,
+                 slot[s].x);
+    ok &= operand(job, slot[s].desc[PRG_Y_SRC+:2], int'(slot[s].desc[PRG_Y+:VEC_W]), job.bank,
+                  slot[s].y);
+    if (!ok)
+      error($sformatf("job %0d: product %0d reads an unwritten or foreign vector", job.id,
+                      slot[s].index));
+    vec_valid[slot[s].z] = 0;
+    slot[s].started = 1;
+    slot[s].left = $urandom_range(prod_latency_min, prod_latency_max);
+    job.trace[slot[s].index].start = cycle - job.start_cycle;
+  endtask
+
   task automatic grant_product(int s, int c);
     exp_job job;
     bit [PRG_W-1:0] desc;
     int bank;
-    bit ok;
+    int in_flight;
+    int step;
+    bit bit_free;
     trace_t entry;
     job  = ctx_job[c];
     desc = prod_desc[PRG_W*c+:PRG_W];
@@ -597,21 +673,39 @@ module tb_sjp_expctl;
     if (desc[PRG_KIND+:2] != PRG_PRODUCT || bank != job.bank ||
         desc[PRG_CLASS+:CLASS_W] != job.class_value)
       error($sformatf("job %0d: product descriptor fields %h", job.id, desc));
+    if (int'(desc[PRG_Z+:VEC_W]) < c * CTX_VECS || int'(desc[PRG_Z+:VEC_W]) >= (c + 1) * CTX_VECS)
+      error($sformatf("job %0d: product writes a foreign vector", job.id));
+
+    // Only a product that reads every result of the step before may be
+    // granted while that step still has products in flight, because which
+    // result the others read depends on the exponent bits.
+    step = step_of(job, job.products);
+    bit_free = (step == 1) || (step >= 2 && step <= job.ebits && job.products % 2 == 0);
+    in_flight = 1;
+    for (int t = 0; t < JOB_SLOTS; t++) begin
+      if (slot[t].busy && slot[t].job == job) begin
+        in_flight++;
+        if (step_of(job, slot[t].index) < step) begin
+          job.early_grants++;
+          if (!bit_free)
+            error($sformatf("job %0d: product %0d granted before the step before it is done",
+                            job.id, job.products));
+        end
+      end
+    end
+    if (in_flight > job.most_in_flight) job.most_in_flight = in_flight;
+
     slot[s].busy = 1;
+    slot[s].started = 0;
     slot[s].ctx = c;
     slot[s].job = job;
     slot[s].bank = job.bank;
+    slot[s].age = grant_age++;
+    slot[s].index = job.products;
+    slot[s].desc = desc;
     slot[s].z = int'(desc[PRG_Z+:VEC_W]);
-    slot[s].left = $urandom_range(prod_latency_min, prod_latency_max);
-    ok = operand(job, desc[PRG_X_SRC+:2], int'(desc[PRG_X+:VEC_W]), job.bank, slot[s].x);
-    ok &= operand(job, desc[PRG_Y_SRC+:2], int'(desc[PRG_Y+:VEC_W]), job.bank, slot[s].y);
-    if (!ok)
-      error($sformatf(
-            "job %0d: product %0d reads an unwritten or foreign vector", job.id, job.products));
-    if (slot[s].z < c * CTX_VECS || slot[s].z >= (c + 1) * CTX_VECS)
-      error($sformatf("job %0d: product writes a foreign vector", job.id));
-    vec_valid[slot[s].z] = 0;
     entry.cycle = cycle - job.start_cycle;
+    entry.start = -1;
     entry.x_src = desc[PRG_X_SRC+:2];
     entry.y_src = desc[PRG_Y_SRC+:2];
     entry.square = (desc[PRG_Y_SRC+:2] == SRC_WRAM) && (desc[PRG_X+:VEC_W] == desc[PRG_Y+:VEC_W]);
@@ -795,6 +889,7 @@ module tb_sjp_expctl;
     rc_done = 1'b0;
     rc_bus_error = 1'b0;
     prev_hold = '0;
+    grant_age = 0;
     abort_driven = '0;
     lane_pointer = 0;
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -890,6 +985,29 @@ module tb_sjp_expctl;
       queue_job(job);
     end
     run_all("abort at products");
+
+    // the next step's first product is granted while the step before runs
+    set_fixed_timing();
+    job = new_job(0, 17, 64'h1_2345);
+    queue_job(job);
+    run_all("early offer");
+    check(job.most_in_flight == JOB_SLOTS, $sformatf(
+          "early offer: at most %0d products in flight, expected %0d", job.most_in_flight,
+          JOB_SLOTS));
+    check(job.early_grants > 0, "early offer: no product granted before the step before was done");
+
+    // abort while every job slot holds a product of the job
+    for (int k = 0; k < 4; k++) begin
+      job = new_job((2 * k) % CONTEXTS, 12, 64'habc);
+      job.abort_plan = ABORT_IN_FLIGHT;
+      job.abort_value = JOB_SLOTS;
+      queue_job(job);
+      run_all("abort in flight");
+      check(job.aborted && job.in_flight_at_abort == JOB_SLOTS && job.status == ST_ABORTED,
+            $sformatf("abort in flight: job %0d aborted %0d with %0d in flight, status %0d",
+                      job.id, job.aborted, job.in_flight_at_abort, job.status));
+    end
+    set_random_timing();
 
     // abort during the reverse conversion
     rc_latency_min = 300;
