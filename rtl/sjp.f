@@ -17,6 +17,8 @@ conv/sjp_fwdconv_engine.v
 conv/sjp_fwdconv.v
 conv/sjp_revconv_mrc.v
 conv/sjp_revconv_recon.v
+conv/sjp_revconv_scan.v
+conv/sjp_revconv_final.v
 conv/sjp_revconv.v
 keys/sjp_keystore.v
 keys/sjp_keysetup_fermat.v

@@ -168,9 +168,9 @@ bind sjp_revconv sjp_revconv_checker #(
     .rc_wr_data(rc_wr_data),
     .rc_wr_data_strobe_off(rc_wr_data_strobe_off),
     .rc_wr_done(rc_wr_done),
-    .digit_valid(u_mrc.mrc_valid_s15 && u_mrc.mrc_is_digit_s15),
-    .digit_value(u_mrc.mrc_result_s15),
-    .digit_c(u_mrc.mrc_c_s15),
-    .reduce_valid(u_recon.final_valid_g6 && u_recon.final_tail_g6),
-    .reduce_negative(u_recon.final_low_sum_g6[73])
+    .digit_valid(u_mrc.mrc_valid_s16 && u_mrc.mrc_is_digit_s16),
+    .digit_value(u_mrc.mrc_result_s16),
+    .digit_c(u_mrc.mrc_c_s16),
+    .reduce_valid(u_recon.u_final.final_valid_g7 && u_recon.u_final.final_tail_g7),
+    .reduce_negative(u_recon.u_final.final_low_borrow[9])
 );

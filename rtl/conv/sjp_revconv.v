@@ -102,9 +102,12 @@ module sjp_revconv #(
   input rc_wr_error;
 
   reg [2:0] rc_state;
+  reg rc_idle;
+  reg rc_scan_start;
   reg [WADDR_W-1:0] rc_vec_base;
   reg [CH_W-1:0] rc_k;
   reg [WORDS_W-1:0] rc_words;
+  reg [KS_ADDR_W-1:0] rc_n_addr;
   reg [ADDR_W-1:0] rc_dst;
   reg [CH_W-1:0] rc_read_issued;
   reg [CH_W-1:0] rc_read_received;
@@ -136,7 +139,9 @@ module sjp_revconv #(
   wire [WADDR_W-1:0] rc_req_vec_base = {{(WADDR_W - VEC_W) {1'b0}}, rc_req_vec} *
       VEC_WORDS[WADDR_W-1:0];
 
-  assign rc_req_ready = (rc_state == ST_IDLE);
+  // rc_idle is the state ST_IDLE as a register of its own, because it loads
+  // every field of the next request.
+  assign rc_req_ready = rc_idle;
 
   // lane reads, one channel each
   // A read already offered stays offered through an abort until it is taken.
@@ -174,12 +179,18 @@ module sjp_revconv #(
   always @(posedge clk) rc_load_data <= rc_lane_word;
 
   // control
+  // While idle, the request fields are loaded every cycle and the counters
+  // cleared, so the accept itself only moves the state. A request fans out to
+  // some hundred register bits, which would otherwise hang on the handshake.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rc_state <= ST_IDLE;
+      rc_idle <= 1'b1;
+      rc_scan_start <= 1'b0;
       rc_vec_base <= {WADDR_W{1'b0}};
       rc_k <= {CH_W{1'b0}};
       rc_words <= {WORDS_W{1'b0}};
+      rc_n_addr <= {KS_ADDR_W{1'b0}};
       rc_dst <= {ADDR_W{1'b0}};
       rc_read_issued <= {CH_W{1'b0}};
       rc_read_received <= {CH_W{1'b0}};
@@ -190,10 +201,23 @@ module sjp_revconv #(
       rc_bus_error <= 1'b0;
     end else begin
       rc_done <= 1'b0;
+      rc_scan_start <= rc_accept;
       if (rc_read_accept) rc_read_issued <= rc_read_issued + 1'b1;
       if (rc_rd_data_valid) begin
         rc_read_received <= rc_read_received + 1'b1;
         rc_read_lane <= {rc_read_lane[LANES-2:0], rc_read_lane[LANES-1]};
+      end
+      if (rc_idle) begin
+        rc_vec_base <= rc_req_vec_base;
+        rc_k <= rc_req_channels;
+        rc_words <= rc_req_words;
+        rc_n_addr <= rc_req_n_addr;
+        rc_dst <= rc_req_dst;
+        rc_read_issued <= {CH_W{1'b0}};
+        rc_read_received <= {CH_W{1'b0}};
+        rc_read_lane <= {{(LANES - 1) {1'b0}}, 1'b1};
+        rc_write_requested <= 1'b0;
+        rc_beats <= {(WORDS_W + 1) {1'b0}};
       end
 
       case (rc_state)
@@ -201,15 +225,7 @@ module sjp_revconv #(
           rc_bus_error <= 1'b0;
           if (rc_accept) begin
             rc_state <= ST_LOAD;
-            rc_vec_base <= rc_req_vec_base;
-            rc_k <= rc_req_channels;
-            rc_words <= rc_req_words;
-            rc_dst <= rc_req_dst;
-            rc_read_issued <= {CH_W{1'b0}};
-            rc_read_received <= {CH_W{1'b0}};
-            rc_read_lane <= {{(LANES - 1) {1'b0}}, 1'b1};
-            rc_write_requested <= 1'b0;
-            rc_beats <= {(WORDS_W + 1) {1'b0}};
+            rc_idle  <= 1'b0;
           end
         end
         ST_LOAD: begin
@@ -242,6 +258,7 @@ module sjp_revconv #(
         default: begin
           rc_done  <= 1'b1;
           rc_state <= ST_IDLE;
+          rc_idle  <= 1'b1;
         end
       endcase
     end
@@ -295,9 +312,9 @@ module sjp_revconv #(
   ) u_recon (
       .clk(clk),
       .rst_n(rst_n),
-      .rec_scan_start(rc_accept),
-      .rec_n_addr(rc_req_n_addr),
-      .rec_words(rc_req_words),
+      .rec_scan_start(rc_scan_start),
+      .rec_n_addr(rc_n_addr),
+      .rec_words(rc_words),
       .rec_build_start((rc_state == ST_DIGITS) && !rc_stopping && rc_mrc_done),
       .rec_channels(rc_k),
       .rec_abort(rc_stopping || (rc_state == ST_DRAIN)),

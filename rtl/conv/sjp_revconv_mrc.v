@@ -65,6 +65,9 @@ module sjp_revconv_mrc #(
   reg [WORD-1:0] mrc_digit;
   reg [C_W-1:0] mrc_c_round;
   reg mrc_first_round;
+  reg mrc_round_load;
+  reg mrc_take_y_s16;
+  reg mrc_take_v_s16;
 
   wire mrc_issue_digit = mrc_active && !mrc_abort && mrc_y_valid && !mrc_digit_issued;
   wire mrc_issue_update = mrc_active && !mrc_abort && !mrc_issue_digit && (mrc_next_j < mrc_k);
@@ -121,7 +124,8 @@ module sjp_revconv_mrc #(
   reg [C_W-1:0] mrc_c_round_s2;
   reg mrc_first_round_s2;
   reg [C_W-1:0] mrc_c_s2;
-  reg [WORD-1:0] mrc_garner_s2;
+  reg [WORD-1:0] mrc_garner_low_s2;
+  reg [WORD-1:0] mrc_garner_high_s2;
 
   reg mrc_valid_s3;
   reg mrc_is_digit_s3;
@@ -137,10 +141,7 @@ module sjp_revconv_mrc #(
   reg mrc_is_digit_s4;
   reg [CH_W-1:0] mrc_j_s4;
   reg [C_W-1:0] mrc_c_s4;
-  reg [39:0] mrc_product0_s4;
-  reg [39:0] mrc_product1_s4;
-  reg [39:0] mrc_product2_s4;
-  reg [39:0] mrc_product3_s4;
+  reg [8*36-1:0] mrc_products_s4;
   reg [WORD-1:0] mrc_addend_s4;
   reg [37:0] mrc_q_own_low_s4;
   reg [37:0] mrc_q_own_high_s4;
@@ -151,8 +152,10 @@ module sjp_revconv_mrc #(
   reg mrc_is_digit_s5;
   reg [CH_W-1:0] mrc_j_s5;
   reg [C_W-1:0] mrc_c_s5;
-  reg [47:0] mrc_low_half_s5;
-  reg [47:0] mrc_high_half_s5;
+  reg [39:0] mrc_product0_s5;
+  reg [39:0] mrc_product1_s5;
+  reg [39:0] mrc_product2_s5;
+  reg [39:0] mrc_product3_s5;
   reg [WORD-1:0] mrc_addend_s5;
   reg [43:0] mrc_q_own_s5;
   reg [43:0] mrc_q_round_s5;
@@ -161,15 +164,17 @@ module sjp_revconv_mrc #(
   reg mrc_is_digit_s6;
   reg [CH_W-1:0] mrc_j_s6;
   reg [C_W-1:0] mrc_c_s6;
-  reg [48:0] mrc_partial_s6;
+  reg [47:0] mrc_low_half_s6;
   reg [47:0] mrc_high_half_s6;
+  reg [WORD-1:0] mrc_addend_s6;
   reg [45:0] mrc_q_product_s6;
 
   reg mrc_valid_s7;
   reg mrc_is_digit_s7;
   reg [CH_W-1:0] mrc_j_s7;
   reg [C_W-1:0] mrc_c_s7;
-  reg [63:0] mrc_sum_s7;
+  reg [48:0] mrc_partial_s7;
+  reg [47:0] mrc_high_half_s7;
   reg [20:0] mrc_q_high_low_s7;
   reg [20:0] mrc_q_high_high_s7;
   reg [WORD-1:0] mrc_q_low_s7;
@@ -178,9 +183,7 @@ module sjp_revconv_mrc #(
   reg mrc_is_digit_s8;
   reg [CH_W-1:0] mrc_j_s8;
   reg [C_W-1:0] mrc_c_s8;
-  reg [37:0] mrc_fold_low_product_s8;
-  reg [37:0] mrc_fold_high_product_s8;
-  reg [WORD-1:0] mrc_fold_low_s8;
+  reg [63:0] mrc_sum_s8;
   reg [26:0] mrc_q_high_product_s8;
   reg [WORD-1:0] mrc_q_low_s8;
 
@@ -188,7 +191,8 @@ module sjp_revconv_mrc #(
   reg mrc_is_digit_s9;
   reg [CH_W-1:0] mrc_j_s9;
   reg [C_W-1:0] mrc_c_s9;
-  reg [43:0] mrc_fold_product_s9;
+  reg [37:0] mrc_fold_low_product_s9;
+  reg [37:0] mrc_fold_high_product_s9;
   reg [WORD-1:0] mrc_fold_low_s9;
   reg [34:0] mrc_q_fold_s9;
 
@@ -196,23 +200,23 @@ module sjp_revconv_mrc #(
   reg mrc_is_digit_s10;
   reg [CH_W-1:0] mrc_j_s10;
   reg [C_W-1:0] mrc_c_s10;
-  reg [44:0] mrc_fold_s10;
+  reg [43:0] mrc_fold_product_s10;
+  reg [WORD-1:0] mrc_fold_low_s10;
   reg [WORD-1:0] mrc_q_s10;
 
   reg mrc_valid_s11;
   reg mrc_is_digit_s11;
   reg [CH_W-1:0] mrc_j_s11;
   reg [C_W-1:0] mrc_c_s11;
-  reg [18:0] mrc_fold2_low_product_s11;
-  reg [18:0] mrc_fold2_high_product_s11;
-  reg [WORD-1:0] mrc_fold2_low_s11;
+  reg [44:0] mrc_fold_s11;
   reg [WORD-1:0] mrc_q_s11;
 
   reg mrc_valid_s12;
   reg mrc_is_digit_s12;
   reg [CH_W-1:0] mrc_j_s12;
   reg [C_W-1:0] mrc_c_s12;
-  reg [24:0] mrc_fold2_product_s12;
+  reg [18:0] mrc_fold2_low_product_s12;
+  reg [18:0] mrc_fold2_high_product_s12;
   reg [WORD-1:0] mrc_fold2_low_s12;
   reg [WORD-1:0] mrc_q_s12;
 
@@ -220,29 +224,37 @@ module sjp_revconv_mrc #(
   reg mrc_is_digit_s13;
   reg [CH_W-1:0] mrc_j_s13;
   reg [C_W-1:0] mrc_c_s13;
-  reg [32:0] mrc_fold_s13;
+  reg [24:0] mrc_fold2_product_s13;
+  reg [WORD-1:0] mrc_fold2_low_s13;
   reg [WORD-1:0] mrc_q_s13;
 
   reg mrc_valid_s14;
   reg mrc_is_digit_s14;
   reg [CH_W-1:0] mrc_j_s14;
   reg [C_W-1:0] mrc_c_s14;
-  reg [WORD-1:0] mrc_fold_s14;
+  reg [32:0] mrc_fold_s14;
   reg [WORD-1:0] mrc_q_s14;
 
   reg mrc_valid_s15;
   reg mrc_is_digit_s15;
   reg [CH_W-1:0] mrc_j_s15;
   reg [C_W-1:0] mrc_c_s15;
-  reg [WORD-1:0] mrc_result_s15;
+  reg [WORD-1:0] mrc_fold_s15;
   reg [WORD-1:0] mrc_q_s15;
+
+  reg mrc_valid_s16;
+  reg mrc_is_digit_s16;
+  reg [CA_W-1:0] mrc_j_s16;
+  reg [C_W-1:0] mrc_c_s16;
+  reg [WORD-1:0] mrc_result_s16;
+  reg [WORD-1:0] mrc_q_s16;
 
   // state RAM: {y_j, Q_j} per channel
   wire [2*WORD-1:0] mrc_state_rd_data;
-  wire mrc_state_wr_en = mrc_load_valid || (mrc_valid_s15 && !mrc_is_digit_s15);
-  wire [CA_W-1:0] mrc_state_wr_addr = mrc_load_valid ? mrc_load_channel[CA_W-1:0] : mrc_j_s15[CA_W-1:0];
+  wire mrc_state_wr_en = mrc_load_valid || (mrc_valid_s16 && !mrc_is_digit_s16);
+  wire [CA_W-1:0] mrc_state_wr_addr = mrc_load_valid ? mrc_load_channel[CA_W-1:0] : mrc_j_s16;
   wire [2*WORD-1:0] mrc_state_wr_data = mrc_load_valid ? {mrc_load_data, {WORD{1'b0}}} :
-      {mrc_result_s15, mrc_q_s15};
+      {mrc_result_s16, mrc_q_s16};
 
   sjp_ram_1r1w #(
       .LANES(LANES),
@@ -271,9 +283,9 @@ module sjp_revconv_mrc #(
       .ADDRESS_BITS(CA_W)
   ) u_digit_ram (
       .clk(clk),
-      .wr_en(mrc_valid_s15 && mrc_is_digit_s15),
-      .wr_addr(mrc_j_s15[CA_W-1:0]),
-      .wr_data(mrc_result_s15),
+      .wr_en(mrc_valid_s16 && mrc_is_digit_s16),
+      .wr_addr(mrc_j_s16),
+      .wr_data(mrc_result_s16),
       .rd_en(mrc_digit_rd_en),
       .rd_addr(mrc_digit_rd_addr),
       .rd_data(mrc_digit_rd_data)
@@ -287,19 +299,13 @@ module sjp_revconv_mrc #(
       mrc_k <= {CH_W{1'b0}};
       mrc_digit_channel <= {CH_W{1'b0}};
       mrc_next_j <= {CH_W{1'b0}};
-      mrc_y <= {WORD{1'b0}};
       mrc_y_valid <= 1'b0;
       mrc_digit_issued <= 1'b0;
-      mrc_v_next <= {WORD{1'b0}};
-      mrc_c_next <= {C_W{1'b0}};
       mrc_v_valid <= 1'b0;
-      mrc_digit <= {WORD{1'b0}};
-      mrc_c_round <= {C_W{1'b0}};
-      mrc_first_round <= 1'b0;
+      mrc_round_load <= 1'b0;
     end else begin
       mrc_done <= 1'b0;
-
-      if (mrc_load_valid && (mrc_load_channel == {CH_W{1'b0}})) mrc_y <= mrc_load_data;
+      mrc_round_load <= 1'b0;
 
       if (mrc_start) begin
         mrc_active <= 1'b1;
@@ -316,15 +322,8 @@ module sjp_revconv_mrc #(
         if (mrc_issue_update) mrc_next_j <= mrc_next_j + 1'b1;
 
         // first result of a round is the next digit's y
-        if (mrc_valid_s15 && !mrc_is_digit_s15 && (mrc_j_s15 == mrc_digit_channel)) begin
-          mrc_y <= mrc_result_s15;
-          mrc_y_valid <= 1'b1;
-        end
-        if (mrc_valid_s15 && mrc_is_digit_s15) begin
-          mrc_v_next  <= mrc_result_s15;
-          mrc_c_next  <= mrc_c_s15;
-          mrc_v_valid <= 1'b1;
-        end
+        if (mrc_take_y_s16) mrc_y_valid <= 1'b1;
+        if (mrc_take_v_s16) mrc_v_valid <= 1'b1;
 
         // next round
         if (mrc_round_end) begin
@@ -332,9 +331,7 @@ module sjp_revconv_mrc #(
             mrc_active <= 1'b0;
             mrc_done   <= 1'b1;
           end else begin
-            mrc_digit <= mrc_v_next;
-            mrc_c_round <= mrc_c_next;
-            mrc_first_round <= (mrc_digit_channel == {CH_W{1'b0}});
+            mrc_round_load <= 1'b1;
             mrc_digit_channel <= mrc_digit_channel + 1'b1;
             mrc_next_j <= mrc_digit_channel + 1'b1;
             mrc_y_valid <= 1'b0;
@@ -343,6 +340,25 @@ module sjp_revconv_mrc #(
           end
         end
       end
+    end
+  end
+
+  // values of the scheduler
+  // Their enables are single registers: the pipeline marks the results to
+  // keep a stage ahead, and the digit of a round is copied in the cycle after
+  // the round ends, when the issue stage takes it from v_next directly. The
+  // first round of updates follows digit 0.
+  always @(posedge clk) begin
+    if (mrc_take_y_s16) mrc_y <= mrc_result_s16;
+    else if (mrc_load_valid && (mrc_load_channel == {CH_W{1'b0}})) mrc_y <= mrc_load_data;
+    if (mrc_take_v_s16) begin
+      mrc_v_next <= mrc_result_s16;
+      mrc_c_next <= mrc_c_s16;
+    end
+    if (mrc_round_load) begin
+      mrc_digit <= mrc_v_next;
+      mrc_c_round <= mrc_c_next;
+      mrc_first_round <= (mrc_digit_channel == {{(CH_W - 1) {1'b0}}, 1'b1});
     end
   end
 
@@ -364,6 +380,9 @@ module sjp_revconv_mrc #(
       mrc_valid_s13 <= 1'b0;
       mrc_valid_s14 <= 1'b0;
       mrc_valid_s15 <= 1'b0;
+      mrc_valid_s16 <= 1'b0;
+      mrc_take_y_s16 <= 1'b0;
+      mrc_take_v_s16 <= 1'b0;
     end else begin
       mrc_valid_s1  <= mrc_issue_digit || mrc_issue_update;
       mrc_valid_s2  <= mrc_valid_s1;
@@ -380,17 +399,24 @@ module sjp_revconv_mrc #(
       mrc_valid_s13 <= mrc_valid_s12;
       mrc_valid_s14 <= mrc_valid_s13;
       mrc_valid_s15 <= mrc_valid_s14;
+      mrc_valid_s16 <= mrc_valid_s15;
+      // The digit channel holds from the round's first update to its end.
+      mrc_take_y_s16 <= mrc_valid_s15 && !mrc_is_digit_s15 && (mrc_j_s15 == mrc_digit_channel);
+      mrc_take_v_s16 <= mrc_valid_s15 && mrc_is_digit_s15;
     end
   end
 
-  assign mrc_busy = mrc_active || mrc_valid_s1 || mrc_valid_s2 || mrc_valid_s3 || mrc_valid_s4 || mrc_valid_s5 || mrc_valid_s6 || mrc_valid_s7 || mrc_valid_s8 || mrc_valid_s9 || mrc_valid_s10 || mrc_valid_s11 || mrc_valid_s12 || mrc_valid_s13 || mrc_valid_s14 || mrc_valid_s15;
+  assign mrc_busy = mrc_active || mrc_valid_s1 || mrc_valid_s2 || mrc_valid_s3 || mrc_valid_s4 ||
+      mrc_valid_s5 || mrc_valid_s6 || mrc_valid_s7 || mrc_valid_s8 || mrc_valid_s9 ||
+      mrc_valid_s10 || mrc_valid_s11 || mrc_valid_s12 || mrc_valid_s13 || mrc_valid_s14 ||
+      mrc_valid_s15 || mrc_valid_s16;
 
   // operand selection at the RAM output
   wire [WORD-1:0] mrc_state_y_s2 = mrc_state_rd_data[2*WORD-1:WORD];
   wire [WORD-1:0] mrc_state_q_s2 = mrc_first_round_s2 ? ~{{(WORD - C_W) {1'b0}}, mrc_c_s2} :
       mrc_state_rd_data[WORD-1:0];
 
-  // Multiplies are split into partial products of at most 32x8 bits and sums
+  // Multiplies are split into partial products of at most 32x6 bits and sums
   // into two-input adds, to keep every stage short at the slow corner.
 
   // M_i mod M_j is c_j - c_i, so Q*(c_j - c_i) is formed as two products
@@ -415,16 +441,18 @@ module sjp_revconv_mrc #(
   wire [WORD-1:0] mrc_q_fixed_s9 = mrc_q_fold_s9[34] ? mrc_q_fold_s9[WORD-1:0] - mrc_c_word_s9 :
       (mrc_q_fold_s9[33:32] != 2'b00) ? mrc_q_fold_s9[WORD-1:0] + mrc_c_word_s9 :
       mrc_q_fold_s9[WORD-1:0];
-  wire [32:0] mrc_canon_s14 = {1'b0, mrc_fold_s14} + {{(WORD - C_W + 1) {1'b0}}, mrc_c_s14};
+  wire [32:0] mrc_canon_s15 = {1'b0, mrc_fold_s15} + {{(WORD - C_W + 1) {1'b0}}, mrc_c_s15};
+  integer mrc_part;
 
   always @(posedge clk) begin
     // s1: issue
     mrc_is_digit_s1 <= mrc_issue_digit;
     mrc_j_s1 <= mrc_issue_digit ? mrc_digit_channel : mrc_next_j;
-    mrc_a_s1 <= mrc_digit;
+    mrc_a_s1 <= mrc_round_load ? mrc_v_next : mrc_digit;
     mrc_y_s1 <= mrc_y;
-    mrc_c_round_s1 <= mrc_c_round;
-    mrc_first_round_s1 <= mrc_first_round;
+    mrc_c_round_s1 <= mrc_round_load ? mrc_c_next : mrc_c_round;
+    mrc_first_round_s1 <= mrc_round_load ? (mrc_digit_channel == {{(CH_W - 1) {1'b0}}, 1'b1}) :
+        mrc_first_round;
 
     // s2: tables, RAM read
     mrc_is_digit_s2 <= mrc_is_digit_s1;
@@ -434,123 +462,136 @@ module sjp_revconv_mrc #(
     mrc_c_round_s2 <= mrc_c_round_s1;
     mrc_first_round_s2 <= mrc_first_round_s1;
     mrc_c_s2 <= LEFT_C[mrc_j_s1[CA_W-1:0]*C_W+:C_W];
-    mrc_garner_s2 <= mrc_j_s1[CA_W-1] ? GARNER_HIGH[mrc_j_s1[CA_W-2:0]*WORD+:WORD] :
-        GARNER_LOW[mrc_j_s1[CA_W-2:0]*WORD+:WORD];
+    // Each half goes straight into a register, so synthesis keeps the index
+    // register ahead of the table rather than moving it behind.
+    mrc_garner_low_s2 <= GARNER_LOW[mrc_j_s1[CA_W-2:0]*WORD+:WORD];
+    mrc_garner_high_s2 <= GARNER_HIGH[mrc_j_s1[CA_W-2:0]*WORD+:WORD];
 
     // s3: multiplier operands
     mrc_is_digit_s3 <= mrc_is_digit_s2;
     mrc_j_s3 <= mrc_j_s2;
     mrc_c_s3 <= mrc_c_s2;
     mrc_c_round_s3 <= mrc_c_round_s2;
-    mrc_a_s3 <= mrc_is_digit_s2 ? mrc_garner_s2 : mrc_a_s2;
+    mrc_a_s3 <= !mrc_is_digit_s2 ? mrc_a_s2 :
+        mrc_j_s2[CA_W-1] ? mrc_garner_high_s2 : mrc_garner_low_s2;
     mrc_b_s3 <= mrc_is_digit_s2 ? mrc_y_s2 : mrc_state_q_s2;
     mrc_addend_s3 <= mrc_is_digit_s2 ? {WORD{1'b0}} : mrc_state_y_s2;
     mrc_state_q_s3 <= mrc_state_q_s2;
 
-    // s4: partial products
+    // s4: partial products of 32x4 bits
     mrc_is_digit_s4 <= mrc_is_digit_s3;
     mrc_j_s4 <= mrc_j_s3;
     mrc_c_s4 <= mrc_c_s3;
-    mrc_product0_s4 <= {8'd0, mrc_a_s3} * {32'd0, mrc_b_s3[7:0]};
-    mrc_product1_s4 <= {8'd0, mrc_a_s3} * {32'd0, mrc_b_s3[15:8]};
-    mrc_product2_s4 <= {8'd0, mrc_a_s3} * {32'd0, mrc_b_s3[23:16]};
-    mrc_product3_s4 <= {8'd0, mrc_a_s3} * {32'd0, mrc_b_s3[31:24]};
+    for (mrc_part = 0; mrc_part < 8; mrc_part = mrc_part + 1) begin
+      mrc_products_s4[mrc_part*36+:36] <= {4'd0, mrc_a_s3} * {32'd0, mrc_b_s3[mrc_part*4+:4]};
+    end
     mrc_addend_s4 <= mrc_addend_s3;
     mrc_q_own_low_s4 <= {6'd0, mrc_state_q_s3} * {32'd0, mrc_c_s3[5:0]};
     mrc_q_own_high_s4 <= {6'd0, mrc_state_q_s3} * {32'd0, mrc_c_s3[11:6]};
     mrc_q_round_low_s4 <= {6'd0, mrc_state_q_s3} * {32'd0, mrc_c_round_s3[5:0]};
     mrc_q_round_high_s4 <= {6'd0, mrc_state_q_s3} * {32'd0, mrc_c_round_s3[11:6]};
 
-    // s5: half products
+    // s5: products of 32x8 bits
     mrc_is_digit_s5 <= mrc_is_digit_s4;
     mrc_j_s5 <= mrc_j_s4;
     mrc_c_s5 <= mrc_c_s4;
-    mrc_low_half_s5 <= {8'd0, mrc_product0_s4} + {mrc_product1_s4, 8'd0};
-    mrc_high_half_s5 <= {8'd0, mrc_product2_s4} + {mrc_product3_s4, 8'd0};
+    mrc_product0_s5 <= {4'd0, mrc_products_s4[0+:36]} + {mrc_products_s4[36+:36], 4'd0};
+    mrc_product1_s5 <= {4'd0, mrc_products_s4[72+:36]} + {mrc_products_s4[108+:36], 4'd0};
+    mrc_product2_s5 <= {4'd0, mrc_products_s4[144+:36]} + {mrc_products_s4[180+:36], 4'd0};
+    mrc_product3_s5 <= {4'd0, mrc_products_s4[216+:36]} + {mrc_products_s4[252+:36], 4'd0};
     mrc_addend_s5 <= mrc_addend_s4;
     mrc_q_own_s5 <= {6'd0, mrc_q_own_low_s4} + {mrc_q_own_high_s4, 6'd0};
     mrc_q_round_s5 <= {6'd0, mrc_q_round_low_s4} + {mrc_q_round_high_s4, 6'd0};
 
-    // s6: low half and addend, Q times the modulus difference
+    // s6: half products, Q times the modulus difference
     mrc_is_digit_s6 <= mrc_is_digit_s5;
     mrc_j_s6 <= mrc_j_s5;
     mrc_c_s6 <= mrc_c_s5;
-    mrc_partial_s6 <= {1'b0, mrc_low_half_s5} + {17'd0, mrc_addend_s5};
-    mrc_high_half_s6 <= mrc_high_half_s5;
+    mrc_low_half_s6 <= {8'd0, mrc_product0_s5} + {mrc_product1_s5, 8'd0};
+    mrc_high_half_s6 <= {8'd0, mrc_product2_s5} + {mrc_product3_s5, 8'd0};
+    mrc_addend_s6 <= mrc_addend_s5;
     mrc_q_product_s6 <= {2'b00, mrc_q_own_s5} - {2'b00, mrc_q_round_s5};
 
-    // s7: product sum, fold products of Q
+    // s7: low half and addend, fold products of Q
     mrc_is_digit_s7 <= mrc_is_digit_s6;
     mrc_j_s7 <= mrc_j_s6;
     mrc_c_s7 <= mrc_c_s6;
-    mrc_sum_s7 <= {15'd0, mrc_partial_s6} + {mrc_high_half_s6, 16'd0};
+    mrc_partial_s7 <= {1'b0, mrc_low_half_s6} + {17'd0, mrc_addend_s6};
+    mrc_high_half_s7 <= mrc_high_half_s6;
     mrc_q_high_low_s7 <= mrc_q_high_low_s6;
     mrc_q_high_high_s7 <= mrc_q_high_high_s6;
     mrc_q_low_s7 <= mrc_q_product_s6[31:0];
 
-    // s8: first fold products
+    // s8: product sum
     mrc_is_digit_s8 <= mrc_is_digit_s7;
     mrc_j_s8 <= mrc_j_s7;
     mrc_c_s8 <= mrc_c_s7;
-    mrc_fold_low_product_s8 <= {6'd0, mrc_sum_s7[63:32]} * {32'd0, mrc_c_s7[5:0]};
-    mrc_fold_high_product_s8 <= {6'd0, mrc_sum_s7[63:32]} * {32'd0, mrc_c_s7[11:6]};
-    mrc_fold_low_s8 <= mrc_sum_s7[31:0];
+    mrc_sum_s8 <= {15'd0, mrc_partial_s7} + {mrc_high_half_s7, 16'd0};
     mrc_q_high_product_s8 <= mrc_q_high_product_s7;
     mrc_q_low_s8 <= mrc_q_low_s7;
 
-    // s9: first fold product sum
+    // s9: first fold products
     mrc_is_digit_s9 <= mrc_is_digit_s8;
     mrc_j_s9 <= mrc_j_s8;
     mrc_c_s9 <= mrc_c_s8;
-    mrc_fold_product_s9 <= {6'd0, mrc_fold_low_product_s8} + {mrc_fold_high_product_s8, 6'd0};
-    mrc_fold_low_s9 <= mrc_fold_low_s8;
+    mrc_fold_low_product_s9 <= {6'd0, mrc_sum_s8[63:32]} * {32'd0, mrc_c_s8[5:0]};
+    mrc_fold_high_product_s9 <= {6'd0, mrc_sum_s8[63:32]} * {32'd0, mrc_c_s8[11:6]};
+    mrc_fold_low_s9 <= mrc_sum_s8[31:0];
     mrc_q_fold_s9 <= mrc_q_fold_s8;
 
-    // s10: first fold
+    // s10: first fold product sum
     mrc_is_digit_s10 <= mrc_is_digit_s9;
     mrc_j_s10 <= mrc_j_s9;
     mrc_c_s10 <= mrc_c_s9;
-    mrc_fold_s10 <= {1'b0, mrc_fold_product_s9} + {13'd0, mrc_fold_low_s9};
+    mrc_fold_product_s10 <= {6'd0, mrc_fold_low_product_s9} + {mrc_fold_high_product_s9, 6'd0};
+    mrc_fold_low_s10 <= mrc_fold_low_s9;
     mrc_q_s10 <= mrc_q_fixed_s9;
 
-    // s11: second fold products
+    // s11: first fold
     mrc_is_digit_s11 <= mrc_is_digit_s10;
     mrc_j_s11 <= mrc_j_s10;
     mrc_c_s11 <= mrc_c_s10;
-    mrc_fold2_low_product_s11 <= {6'd0, mrc_fold_s10[44:32]} * {13'd0, mrc_c_s10[5:0]};
-    mrc_fold2_high_product_s11 <= {6'd0, mrc_fold_s10[44:32]} * {13'd0, mrc_c_s10[11:6]};
-    mrc_fold2_low_s11 <= mrc_fold_s10[31:0];
+    mrc_fold_s11 <= {1'b0, mrc_fold_product_s10} + {13'd0, mrc_fold_low_s10};
     mrc_q_s11 <= mrc_q_s10;
 
-    // s12: second fold product sum
+    // s12: second fold products
     mrc_is_digit_s12 <= mrc_is_digit_s11;
     mrc_j_s12 <= mrc_j_s11;
     mrc_c_s12 <= mrc_c_s11;
-    mrc_fold2_product_s12 <= {6'd0, mrc_fold2_low_product_s11} + {mrc_fold2_high_product_s11, 6'd0};
-    mrc_fold2_low_s12 <= mrc_fold2_low_s11;
+    mrc_fold2_low_product_s12 <= {6'd0, mrc_fold_s11[44:32]} * {13'd0, mrc_c_s11[5:0]};
+    mrc_fold2_high_product_s12 <= {6'd0, mrc_fold_s11[44:32]} * {13'd0, mrc_c_s11[11:6]};
+    mrc_fold2_low_s12 <= mrc_fold_s11[31:0];
     mrc_q_s12 <= mrc_q_s11;
 
-    // s13: second fold
+    // s13: second fold product sum
     mrc_is_digit_s13 <= mrc_is_digit_s12;
     mrc_j_s13 <= mrc_j_s12;
     mrc_c_s13 <= mrc_c_s12;
-    mrc_fold_s13 <= {8'd0, mrc_fold2_product_s12} + {1'b0, mrc_fold2_low_s12};
+    mrc_fold2_product_s13 <= {6'd0, mrc_fold2_low_product_s12} + {mrc_fold2_high_product_s12, 6'd0};
+    mrc_fold2_low_s13 <= mrc_fold2_low_s12;
     mrc_q_s13 <= mrc_q_s12;
 
-    // s14: last carry
+    // s14: second fold
     mrc_is_digit_s14 <= mrc_is_digit_s13;
     mrc_j_s14 <= mrc_j_s13;
     mrc_c_s14 <= mrc_c_s13;
-    mrc_fold_s14 <= mrc_fold_s13[32] ? mrc_fold_s13[31:0] + {{(WORD - C_W) {1'b0}}, mrc_c_s13} :
-        mrc_fold_s13[31:0];
+    mrc_fold_s14 <= {8'd0, mrc_fold2_product_s13} + {1'b0, mrc_fold2_low_s13};
     mrc_q_s14 <= mrc_q_s13;
 
-    // s15: canonical
+    // s15: last carry
     mrc_is_digit_s15 <= mrc_is_digit_s14;
     mrc_j_s15 <= mrc_j_s14;
     mrc_c_s15 <= mrc_c_s14;
-    mrc_result_s15 <= mrc_canon_s14[32] ? mrc_canon_s14[31:0] : mrc_fold_s14;
+    mrc_fold_s15 <= mrc_fold_s14[32] ? mrc_fold_s14[31:0] + {{(WORD - C_W) {1'b0}}, mrc_c_s14} :
+        mrc_fold_s14[31:0];
     mrc_q_s15 <= mrc_q_s14;
+
+    // s16: canonical
+    mrc_is_digit_s16 <= mrc_is_digit_s15;
+    mrc_j_s16 <= mrc_j_s15[CA_W-1:0];
+    mrc_c_s16 <= mrc_c_s15;
+    mrc_result_s16 <= mrc_canon_s15[32] ? mrc_canon_s15[31:0] : mrc_fold_s15;
+    mrc_q_s16 <= mrc_q_s15;
   end
 
 endmodule

@@ -1,10 +1,9 @@
-// Binary reconstruction and final reduction of the reverse converter. The
-// mixed-radix digits are folded in from the top, X = X*m_i + v_i, one 64-bit
-// word per cycle, where X*(2^32 - c_i) is X shifted up by 32 bits less c_i*X.
-// The quotient q = floor(X / N) is estimated from the top bits of X and N so
-// that X - q*N lies in [0, 2N), and one pass forms X - q*N and X - (q+1)*N
-// together. The pair waits in the result buffer until the sign of the second
-// is known at the top word, then the chosen words stream out.
+// Binary reconstruction of the reverse converter. The mixed-radix digits are
+// folded in from the top, X = X*m_i + v_i, one 64-bit word per cycle, where
+// X*(2^32 - c_i) is X shifted up by 32 bits less c_i*X. The quotient
+// q = floor(X / N) is estimated from the top bits of X and N so that X - q*N
+// lies in [0, 2N). This module also scans N in the key store and sequences
+// the final reduction, which sjp_revconv_final carries out.
 module sjp_revconv_recon #(
     parameter LANES = 32,
     parameter CONTEXTS = 16,
@@ -46,14 +45,12 @@ module sjp_revconv_recon #(
   localparam DWORD = 64;
   localparam R_DEPTH = (K_MAX + 1) / 2;
   localparam R_ADDR_W = $clog2(R_DEPTH);
-  localparam B_ADDR_W = $clog2(OPERAND_WORDS);
   localparam BIT_W = R_ADDR_W + 6;
   localparam TOP_BITS = 16;
   localparam XTOP_BITS = 24;
   localparam Q_BITS = 8;
   localparam D_W = TOP_BITS + 1;
-  localparam STEP_GAP = 9;
-  localparam OUT_DEPTH = 4;
+  localparam STEP_GAP = 10;
 
   // left channel moduli
   // The generated functions decode every index of both bases. We pack only the
@@ -80,12 +77,6 @@ module sjp_revconv_recon #(
   localparam [2:0] ST_FINAL = 3'd5;
   localparam [2:0] ST_OUTPUT = 3'd6;
 
-  // scan states
-  localparam [1:0] SC_IDLE = 2'd0;
-  localparam [1:0] SC_READ = 2'd1;
-  localparam [1:0] SC_NORMALIZE = 2'd2;
-  localparam [1:0] SC_DONE = 2'd3;
-
   input clk;
   input rst_n;
   input rec_scan_start;
@@ -109,7 +100,6 @@ module sjp_revconv_recon #(
   input rec_out_ready;
 
   reg [2:0] rec_state;
-  reg [1:0] rec_scan_state;
   reg [KS_ADDR_W-1:0] rec_n_base;
   reg [WORDS_W-1:0] rec_w;
 
@@ -117,7 +107,8 @@ module sjp_revconv_recon #(
   reg [WORDS_W:0] rec_ks_issued;
   reg [WORDS_W:0] rec_ks_received;
   reg [3:0] rec_ks_pending;
-  wire rec_ks_reading = ((rec_scan_state == SC_READ) || (rec_state == ST_FINAL)) && !rec_abort;
+  wire scan_reading;
+  wire rec_ks_reading = (scan_reading || (rec_state == ST_FINAL)) && !rec_abort;
   // A request already offered stays offered through an abort until it is taken.
   reg rec_ks_held;
   assign rec_ks_req_valid = (rec_ks_reading && (rec_ks_issued < {1'b0, rec_w})) || rec_ks_held;
@@ -135,45 +126,42 @@ module sjp_revconv_recon #(
     else if (!rec_ks_accept && rec_ks_rsp_valid) rec_ks_pending <= rec_ks_pending - 4'd1;
   end
 
-  // modulus scan: top nonzero word and the word below it
-  reg [R_ADDR_W-1:0] scan_top_index;
-  reg [DWORD-1:0] scan_top_word;
-  reg [DWORD-1:0] scan_below_word;
-  reg [DWORD-1:0] scan_previous;
-  reg [BIT_W-1:0] scan_shift;
-  reg [D_W-1:0] scan_divisor;
-  wire scan_response = (rec_scan_state == SC_READ) && rec_ks_rsp_valid;
+  // modulus scan, in its own module
+  wire scan_busy;
+  wire scan_done;
+  wire [BIT_W-1:0] scan_shift;
+  wire [D_W-1:0] scan_divisor;
 
-  function [5:0] leading_zeros;
-    input [DWORD-1:0] value;
-    integer bit_index;
-    reg found;
-    begin
-      leading_zeros = 6'd0;
-      found = 1'b0;
-      for (bit_index = DWORD - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (!found && value[bit_index]) begin
-          leading_zeros = 6'd63 - bit_index[5:0];
-          found = 1'b1;
-        end
-      end
-    end
-  endfunction
+  sjp_revconv_scan #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scn_start(rec_scan_start),
+      .scn_abort(rec_abort),
+      .scn_rsp_valid(rec_ks_rsp_valid),
+      .scn_rsp_index(rec_ks_received[R_ADDR_W-1:0]),
+      .scn_rsp_all(rec_ks_received == {1'b0, rec_w}),
+      .scn_rsp_data(rec_ks_rsp_data),
+      .scn_reading(scan_reading),
+      .scn_busy(scan_busy),
+      .scn_done(scan_done),
+      .scn_shift(scan_shift),
+      .scn_divisor(scan_divisor)
+  );
 
-  // bits [shift + width - 1 : shift] of the pair {high, low}
-  function [TOP_BITS-1:0] top_window;
-    input [DWORD-1:0] high;
-    input [DWORD-1:0] low;
-    input [5:0] shift;
-    // Only a window of the shifted pair is kept.
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [2*DWORD-1:0] pair;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      pair = {high, low} << shift;
-      top_window = pair[2*DWORD-1-:TOP_BITS];
+  // the job's modulus and length
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_n_base <= {KS_ADDR_W{1'b0}};
+      rec_w <= {WORDS_W{1'b0}};
+    end else if (rec_scan_start) begin
+      rec_n_base <= rec_n_addr;
+      rec_w <= rec_words;
     end
-  endfunction
+  end
 
   function [XTOP_BITS-1:0] bottom_window;
     input [DWORD-1:0] high;
@@ -187,76 +175,6 @@ module sjp_revconv_recon #(
       bottom_window = pair[XTOP_BITS-1:0];
     end
   endfunction
-
-  // The count is registered every cycle and is read one cycle after the
-  // last response, to keep the priority encoder apart from the shifter.
-  reg [5:0] scan_lzc;
-  always @(posedge clk) scan_lzc <= leading_zeros(scan_top_word);
-  wire [BIT_W-1:0] scan_msb = {scan_top_index, 6'b111111} - {{(BIT_W - 6) {1'b0}}, scan_lzc};
-  wire scan_large = (scan_msb >= TOP_BITS - 1);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_scan_state <= SC_IDLE;
-      rec_n_base <= {KS_ADDR_W{1'b0}};
-      rec_w <= {WORDS_W{1'b0}};
-      scan_top_index <= {R_ADDR_W{1'b0}};
-      scan_top_word <= {DWORD{1'b0}};
-      scan_below_word <= {DWORD{1'b0}};
-      scan_previous <= {DWORD{1'b0}};
-      scan_shift <= {BIT_W{1'b0}};
-      scan_divisor <= {D_W{1'b0}};
-    end else begin
-      case (rec_scan_state)
-        SC_IDLE: begin
-          if (rec_scan_start) begin
-            rec_scan_state <= SC_READ;
-            rec_n_base <= rec_n_addr;
-            rec_w <= rec_words;
-            scan_top_index <= {R_ADDR_W{1'b0}};
-            scan_top_word <= {DWORD{1'b0}};
-            scan_below_word <= {DWORD{1'b0}};
-            scan_previous <= {DWORD{1'b0}};
-          end
-        end
-        SC_READ: begin
-          if (rec_abort) rec_scan_state <= SC_IDLE;
-          else if (rec_ks_received == {1'b0, rec_w}) rec_scan_state <= SC_NORMALIZE;
-          if (scan_response) begin
-            scan_previous <= rec_ks_rsp_data;
-            if (rec_ks_rsp_data != {DWORD{1'b0}}) begin
-              scan_top_index  <= rec_ks_received[R_ADDR_W-1:0];
-              scan_top_word   <= rec_ks_rsp_data;
-              scan_below_word <= scan_previous;
-            end
-          end
-        end
-        SC_NORMALIZE: begin
-          // Below 2^15 the division is exact, so the divisor is N itself.
-          if (scan_large) begin
-            scan_shift   <= scan_msb - (TOP_BITS - 1);
-            scan_divisor <= {1'b0, top_window(scan_top_word, scan_below_word, scan_lzc)} + 1'b1;
-          end else begin
-            scan_shift   <= {BIT_W{1'b0}};
-            scan_divisor <= {1'b0, scan_top_word[TOP_BITS-1:0]};
-          end
-          rec_scan_state <= SC_DONE;
-        end
-        default: begin
-          if (rec_abort || rec_scan_start) rec_scan_state <= SC_IDLE;
-          if (rec_scan_start) rec_scan_state <= SC_READ;
-          if (rec_scan_start) begin
-            rec_n_base <= rec_n_addr;
-            rec_w <= rec_words;
-            scan_top_index <= {R_ADDR_W{1'b0}};
-            scan_top_word <= {DWORD{1'b0}};
-            scan_below_word <= {DWORD{1'b0}};
-            scan_previous <= {DWORD{1'b0}};
-          end
-        end
-      endcase
-    end
-  end
 
   // Horner step control
   reg [CH_W-1:0] horner_channel;
@@ -274,48 +192,40 @@ module sjp_revconv_recon #(
   reg [1:0] top_read_count;
   reg [3:0] divide_count;
   reg [XTOP_BITS+1:0] divide_shifted;
-  reg [XTOP_BITS:0] divide_remainder;
+  reg [XTOP_BITS+2:0] divide_remainder;
   reg [Q_BITS-1:0] divide_quotient;
+  reg divide_load;
+  reg divide_run;
   reg [DWORD-1:0] top_low_word;
   wire [R_ADDR_W-1:0] top_index = scan_shift[BIT_W-1:6];
   wire [XTOP_BITS-1:0] top_window_bits = bottom_window(
       rec_r_rd_data, top_low_word, scan_shift[5:0]
   );
-  // the divisor is shifted one place per step rather than by the count
-  wire [XTOP_BITS+1:0] divide_trial = {1'b0, divide_remainder} - divide_shifted;
+  // Non-restoring division: the remainder may go negative, and its sign,
+  // a register, picks whether the next step adds or subtracts. The remainder
+  // after each step equals the trial difference of restoring division, so the
+  // quotient bits are the same. The divisor is shifted one place per step
+  // rather than by the count.
+  wire [XTOP_BITS+2:0] divide_operand = {1'b0, divide_shifted};
+  wire [XTOP_BITS+2:0] divide_next = divide_remainder[XTOP_BITS+2] ?
+      divide_remainder + divide_operand : divide_remainder - divide_operand;
 
-  // final pass
-  reg [WORDS_W:0] final_count;
-  reg final_tail_sent;
-  reg final_select_high;
-  reg final_done;
-  wire final_response = (rec_state == ST_FINAL) && rec_ks_rsp_valid;
-  wire final_tail = (rec_state == ST_FINAL) && !rec_abort && !final_tail_sent &&
-      (rec_ks_received == {1'b0, rec_w});
-  wire final_event = final_response || final_tail;
-
-  // output stream
-  reg [WORDS_W:0] out_issued;
-  reg [2:0] out_count;
-  reg [1:0] out_head;
-  reg [1:0] out_tail;
-  reg out_read_s1;
-  reg out_read_s2;
-  reg [DWORD-1:0] out_fifo[0:OUT_DEPTH-1];
-  wire [2:0] out_inflight = {2'b00, out_read_s1} + {2'b00, out_read_s2};
-  wire out_issue = (rec_state == ST_OUTPUT) && (out_issued < {1'b0, rec_w}) &&
-      (out_count + out_inflight < OUT_DEPTH);
-  wire out_pop = rec_out_valid && rec_out_ready;
+  // final pass and output, in their own module
+  wire final_read_en;
+  wire [R_ADDR_W-1:0] final_read_addr;
+  wire final_done;
+  wire final_finished;
+  wire final_busy;
 
   // R RAM ports
   reg r_wr_en;
   reg [R_ADDR_W-1:0] r_wr_addr;
   reg [DWORD-1:0] r_wr_data;
   wire r_rd_en = horner_issue || ((rec_state == ST_TOP_READ) && (top_read_count < 2'd2)) ||
-      final_event;
+      final_read_en;
   wire [R_ADDR_W-1:0] r_rd_addr = (rec_state == ST_HORNER) ? horner_cycle[R_ADDR_W-1:0] :
       (rec_state == ST_TOP_READ) ? top_index + {{(R_ADDR_W - 1) {1'b0}}, top_read_count[0]} :
-      final_count[R_ADDR_W-1:0];
+      final_read_addr;
 
   sjp_ram_1r1w #(
       .LANES(LANES),
@@ -337,28 +247,36 @@ module sjp_revconv_recon #(
   assign rec_digit_rd_en   = horner_issue && (horner_cycle == {CH_W{1'b0}});
   assign rec_digit_rd_addr = horner_channel[CA_W-1:0];
 
-  // result buffer: {X - qN, X - (q+1)N} per word
-  reg b_wr_en;
-  reg [B_ADDR_W-1:0] b_wr_addr;
-  reg [2*DWORD-1:0] b_wr_data;
-  wire [2*DWORD-1:0] b_rd_data;
+  // The word below the window arrives a cycle before the one above it. It is
+  // taken every cycle, so its 64 bits need no enable.
+  always @(posedge clk) top_low_word <= rec_r_rd_data;
 
-  sjp_ram_1r1w #(
-      .LANES(LANES),
-      .CONTEXTS(CONTEXTS),
-      .MAX_BITS(MAX_BITS),
-      .DEPTH(OPERAND_WORDS),
-      .WIDTH(2 * DWORD),
-      .ADDRESS_BITS(B_ADDR_W)
-  ) u_result_ram (
-      .clk(clk),
-      .wr_en(b_wr_en),
-      .wr_addr(b_wr_addr),
-      .wr_data(b_wr_data),
-      .rd_en(out_issue),
-      .rd_addr(out_issued[B_ADDR_W-1:0]),
-      .rd_data(b_rd_data)
-  );
+  // divider
+  // Its operands load in the last cycle of ST_TOP_READ and it steps through
+  // ST_DIVIDE. Both are registers of their own, so no state decode drives the
+  // enables of the wide registers. An abort in those cycles leaves values that
+  // the next load replaces.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      divide_load <= 1'b0;
+      divide_run  <= 1'b0;
+    end else begin
+      divide_load <= (rec_state == ST_TOP_READ) && (top_read_count == 2'd2) && !rec_abort;
+      divide_run <= !rec_abort && (((rec_state == ST_TOP_READ) && (top_read_count == 2'd3)) ||
+          ((rec_state == ST_DIVIDE) && (divide_count != 4'd0)));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (divide_load) begin
+      divide_remainder <= {3'b000, top_window_bits};
+      divide_shifted <= {{(XTOP_BITS + 2 - D_W) {1'b0}}, scan_divisor} << (Q_BITS - 1);
+    end else if (divide_run) begin
+      divide_remainder <= divide_next;
+      divide_quotient <= {divide_quotient[Q_BITS-2:0], !divide_next[XTOP_BITS+2]};
+      divide_shifted <= divide_shifted >> 1;
+    end
+  end
 
   // main sequence
   always @(posedge clk or negedge rst_n) begin
@@ -370,13 +288,6 @@ module sjp_revconv_recon #(
       settle_count <= 4'd0;
       top_read_count <= 2'd0;
       divide_count <= 4'd0;
-      divide_shifted <= {(XTOP_BITS + 2) {1'b0}};
-      divide_remainder <= {(XTOP_BITS + 1) {1'b0}};
-      divide_quotient <= {Q_BITS{1'b0}};
-      top_low_word <= {DWORD{1'b0}};
-      final_count <= {(WORDS_W + 1) {1'b0}};
-      final_tail_sent <= 1'b0;
-      out_issued <= {(WORDS_W + 1) {1'b0}};
       rec_ks_issued <= {(WORDS_W + 1) {1'b0}};
       rec_ks_received <= {(WORDS_W + 1) {1'b0}};
     end else begin
@@ -413,47 +324,31 @@ module sjp_revconv_recon #(
           end
           ST_SETTLE: begin
             settle_count <= settle_count + 4'd1;
-            if ((settle_count >= STEP_GAP) && (rec_scan_state == SC_DONE)) begin
+            if ((settle_count >= STEP_GAP) && scan_done) begin
               rec_state <= ST_TOP_READ;
               top_read_count <= 2'd0;
             end
           end
           ST_TOP_READ: begin
             top_read_count <= top_read_count + 2'd1;
-            if (top_read_count == 2'd2) top_low_word <= rec_r_rd_data;
             if (top_read_count == 2'd3) begin
               rec_state <= ST_DIVIDE;
-              divide_remainder <= {1'b0, top_window_bits};
-              divide_quotient <= {Q_BITS{1'b0}};
               divide_count <= Q_BITS - 1;
-              divide_shifted <= {{(XTOP_BITS + 2 - D_W) {1'b0}}, scan_divisor} << (Q_BITS - 1);
             end
           end
           ST_DIVIDE: begin
-            if (!divide_trial[XTOP_BITS+1]) divide_remainder <= divide_trial[XTOP_BITS:0];
-            divide_quotient <= {divide_quotient[Q_BITS-2:0], !divide_trial[XTOP_BITS+1]};
             divide_count <= divide_count - 4'd1;
-            divide_shifted <= divide_shifted >> 1;
             if (divide_count == 4'd0) begin
               rec_state <= ST_FINAL;
-              final_count <= {(WORDS_W + 1) {1'b0}};
-              final_tail_sent <= 1'b0;
               rec_ks_issued <= {(WORDS_W + 1) {1'b0}};
               rec_ks_received <= {(WORDS_W + 1) {1'b0}};
             end
           end
           ST_FINAL: begin
-            if (final_event) final_count <= final_count + 1'b1;
-            if (final_tail) final_tail_sent <= 1'b1;
-            if (final_done) begin
-              rec_state  <= ST_OUTPUT;
-              out_issued <= {(WORDS_W + 1) {1'b0}};
-            end
+            if (final_done) rec_state <= ST_OUTPUT;
           end
           ST_OUTPUT: begin
-            if (out_issue) out_issued <= out_issued + 1'b1;
-            if ((out_issued == {1'b0, rec_w}) && (out_count == 3'd0) && (out_inflight == 3'd0))
-              rec_state <= ST_IDLE;
+            if (final_finished) rec_state <= ST_IDLE;
           end
           default: rec_state <= ST_IDLE;
         endcase
@@ -501,18 +396,22 @@ module sjp_revconv_recon #(
   reg horner_first_h7;
   reg [R_ADDR_W-1:0] horner_addr_h7;
   reg [77:0] horner_difference_h7;
+  reg horner_valid_h8;
+  reg [R_ADDR_W-1:0] horner_addr_h8;
+  reg [1:0] horner_low_carry_h8;
+  reg [13:0] horner_low_bits_h8;
+  reg [49:0] horner_middle_h8;
   reg [31:0] horner_previous_high;
   reg [13:0] horner_carry;
 
   // carry into the next word
   // The carry loop is too slow through a 78-bit add. Only the low 14 bits see
   // the carry itself, and the bits above move by at most one, so the top part
-  // is picked from two flags of the middle bits.
+  // is picked from two flags of the middle bits. The middle bits take their
+  // carry a stage later from a register, which keeps its fanout out of the loop.
   wire [13:0] horner_carry_in_h7 = horner_first_h7 ? 14'd0 : horner_carry;
   wire [15:0] horner_low_sum_h7 = {2'b00, horner_difference_h7[13:0]} +
       {{2{horner_carry_in_h7[13]}}, horner_carry_in_h7};
-  wire [49:0] horner_middle_h7 = horner_difference_h7[63:14] +
-      {{48{horner_low_sum_h7[15]}}, horner_low_sum_h7[15:14]};
   wire horner_middle_ones_h7 = &horner_difference_h7[63:14];
   wire horner_middle_zero_h7 = ~|horner_difference_h7[63:14];
   wire [13:0] horner_top_h7 = horner_difference_h7[77:64];
@@ -520,7 +419,8 @@ module sjp_revconv_recon #(
       (horner_low_sum_h7[15] && horner_middle_zero_h7) ? horner_top_h7 - 14'd1 :
       ((horner_low_sum_h7[15:14] == 2'b01) && horner_middle_ones_h7) ? horner_top_h7 + 14'd1 :
       horner_top_h7;
-  wire [77:0] horner_sum_h7 = {horner_carry_next_h7, horner_middle_h7, horner_low_sum_h7[13:0]};
+  wire [49:0] horner_middle_sum_h8 = horner_middle_h8 +
+      {{48{horner_low_carry_h8[1]}}, horner_low_carry_h8};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -531,6 +431,7 @@ module sjp_revconv_recon #(
       horner_valid_h5 <= 1'b0;
       horner_valid_h6 <= 1'b0;
       horner_valid_h7 <= 1'b0;
+      horner_valid_h8 <= 1'b0;
       r_wr_en <= 1'b0;
     end else begin
       horner_valid_h1 <= horner_issue;
@@ -540,7 +441,8 @@ module sjp_revconv_recon #(
       horner_valid_h5 <= horner_valid_h4;
       horner_valid_h6 <= horner_valid_h5;
       horner_valid_h7 <= horner_valid_h6;
-      r_wr_en <= horner_valid_h7;
+      horner_valid_h8 <= horner_valid_h7;
+      r_wr_en <= horner_valid_h8;
     end
   end
 
@@ -590,180 +492,47 @@ module sjp_revconv_recon #(
     horner_difference_h7 <= horner_partial_h6 - {2'b00, horner_high_product_h6, 32'd0};
 
     // signed carry into the next word
-    if (horner_valid_h7) horner_carry <= horner_sum_h7[77:64];
-    r_wr_addr <= horner_addr_h7;
-    r_wr_data <= horner_sum_h7[DWORD-1:0];
+    if (horner_valid_h7) horner_carry <= horner_carry_next_h7;
+    horner_addr_h8 <= horner_addr_h7;
+    horner_low_carry_h8 <= horner_low_sum_h7[15:14];
+    horner_low_bits_h8 <= horner_low_sum_h7[13:0];
+    horner_middle_h8 <= horner_difference_h7[63:14];
+
+    r_wr_addr <= horner_addr_h8;
+    r_wr_data <= {horner_middle_sum_h8, horner_low_bits_h8};
   end
 
-  // final pass pipeline
-  reg final_valid_g1;
-  reg final_tail_g1;
-  reg [B_ADDR_W-1:0] final_index_g1;
-  reg [DWORD-1:0] final_n_g1;
-  reg final_valid_g2;
-  reg final_tail_g2;
-  reg [B_ADDR_W-1:0] final_index_g2;
-  reg [DWORD-1:0] final_n_g2;
-  reg final_valid_g3;
-  reg final_tail_g3;
-  reg final_first_g3;
-  reg [B_ADDR_W-1:0] final_index_g3;
-  reg [DWORD-1:0] final_n_g3;
-  reg [DWORD-1:0] final_x_g3;
-  reg [39:0] final_multiple_low_g3;
-  reg [39:0] final_multiple_high_g3;
-  reg final_valid_g4;
-  reg final_tail_g4;
-  reg final_first_g4;
-  reg [B_ADDR_W-1:0] final_index_g4;
-  reg [DWORD-1:0] final_n_g4;
-  reg [DWORD-1:0] final_x_g4;
-  reg [71:0] final_multiple_g4;
-  reg final_valid_g5;
-  reg final_tail_g5;
-  reg final_first_g5;
-  reg [B_ADDR_W-1:0] final_index_g5;
-  reg [DWORD-1:0] final_n_g5;
-  reg [73:0] final_low_g5;
-  reg final_valid_g6;
-  reg final_tail_g6;
-  reg final_first_g6;
-  reg [B_ADDR_W-1:0] final_index_g6;
-  reg [73:0] final_low_g6;
-  reg [73:0] final_high_g6;
-  reg [9:0] final_low_borrow;
-  reg [9:0] final_high_borrow;
-  reg final_first_g1;
-  reg final_first_g2;
-
-  // borrow into the next word, looked ahead as in the Horner pass
-  function [73:0] add_borrow;
-    input [73:0] difference;
-    input [9:0] borrow;
-    reg [11:0] low_sum;
-    reg [53:0] middle;
-    begin
-      low_sum = {2'b00, difference[9:0]} + {{2{borrow[9]}}, borrow};
-      middle  = difference[63:10] + {{52{low_sum[11]}}, low_sum[11:10]};
-      if (low_sum[11] && (difference[63:10] == {54{1'b0}}))
-        add_borrow = {difference[73:64] - 10'd1, middle, low_sum[9:0]};
-      else if ((low_sum[11:10] == 2'b01) && (difference[63:10] == {54{1'b1}}))
-        add_borrow = {difference[73:64] + 10'd1, middle, low_sum[9:0]};
-      else add_borrow = {difference[73:64], middle, low_sum[9:0]};
-    end
-  endfunction
-
-  wire [73:0] final_low_sum_g6 = add_borrow(
-      final_low_g6, final_first_g6 ? 10'd0 : final_low_borrow
-  );
-  wire [73:0] final_high_sum_g6 = add_borrow(
-      final_high_g6, final_first_g6 ? 10'd0 : final_high_borrow
+  sjp_revconv_final #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) u_final (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fin_words(rec_w),
+      .fin_quotient(divide_quotient),
+      .fin_clear((rec_state == ST_DIVIDE) && !rec_abort && (divide_count == 4'd0)),
+      .fin_pass(rec_state == ST_FINAL),
+      .fin_abort(rec_abort),
+      .fin_rsp_valid(rec_ks_rsp_valid),
+      .fin_rsp_all(rec_ks_received == {1'b0, rec_w}),
+      .fin_n_data(rec_ks_rsp_data),
+      .fin_x_data(rec_r_rd_data),
+      .fin_read_en(final_read_en),
+      .fin_read_addr(final_read_addr),
+      .fin_done(final_done),
+      .fin_output(rec_state == ST_OUTPUT),
+      .fin_finished(final_finished),
+      .fin_busy(final_busy),
+      .fin_out_valid(rec_out_valid),
+      .fin_out_data(rec_out_data),
+      .fin_out_ready(rec_out_ready)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      final_valid_g1 <= 1'b0;
-      final_valid_g2 <= 1'b0;
-      final_valid_g3 <= 1'b0;
-      final_valid_g4 <= 1'b0;
-      final_valid_g5 <= 1'b0;
-      final_valid_g6 <= 1'b0;
-      final_done <= 1'b0;
-      final_select_high <= 1'b0;
-      b_wr_en <= 1'b0;
-    end else begin
-      final_valid_g1 <= final_event;
-      final_valid_g2 <= final_valid_g1;
-      final_valid_g3 <= final_valid_g2;
-      final_valid_g4 <= final_valid_g3;
-      final_valid_g5 <= final_valid_g4;
-      final_valid_g6 <= final_valid_g5;
-      b_wr_en <= final_valid_g6 && !final_tail_g6;
-      if (rec_state != ST_FINAL) final_done <= 1'b0;
-      else if (final_valid_g6 && final_tail_g6) begin
-        final_done <= 1'b1;
-        final_select_high <= !final_high_sum_g6[73];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    final_tail_g1 <= final_tail;
-    final_first_g1 <= (final_count == {(WORDS_W + 1) {1'b0}});
-    final_index_g1 <= final_count[B_ADDR_W-1:0];
-    final_n_g1 <= final_tail ? {DWORD{1'b0}} : rec_ks_rsp_data;
-
-    final_tail_g2 <= final_tail_g1;
-    final_first_g2 <= final_first_g1;
-    final_index_g2 <= final_index_g1;
-    final_n_g2 <= final_n_g1;
-
-    final_tail_g3 <= final_tail_g2;
-    final_first_g3 <= final_first_g2;
-    final_index_g3 <= final_index_g2;
-    final_n_g3 <= final_n_g2;
-    final_x_g3 <= rec_r_rd_data;
-    final_multiple_low_g3 <= {8'd0, final_n_g2[31:0]} * {32'd0, divide_quotient};
-    final_multiple_high_g3 <= {8'd0, final_n_g2[63:32]} * {32'd0, divide_quotient};
-
-    final_tail_g4 <= final_tail_g3;
-    final_first_g4 <= final_first_g3;
-    final_index_g4 <= final_index_g3;
-    final_n_g4 <= final_n_g3;
-    final_x_g4 <= final_x_g3;
-    final_multiple_g4 <= {32'd0, final_multiple_low_g3} + {final_multiple_high_g3, 32'd0};
-
-    final_tail_g5 <= final_tail_g4;
-    final_first_g5 <= final_first_g4;
-    final_index_g5 <= final_index_g4;
-    final_n_g5 <= final_n_g4;
-    final_low_g5 <= {10'd0, final_x_g4} - {2'b00, final_multiple_g4};
-
-    final_tail_g6 <= final_tail_g5;
-    final_first_g6 <= final_first_g5;
-    final_index_g6 <= final_index_g5;
-    final_low_g6 <= final_low_g5;
-    final_high_g6 <= final_low_g5 - {10'd0, final_n_g5};
-
-    if (final_valid_g6) begin
-      final_low_borrow  <= final_low_sum_g6[73:64];
-      final_high_borrow <= final_high_sum_g6[73:64];
-    end
-    b_wr_addr <= final_index_g6;
-    b_wr_data <= {final_low_sum_g6[DWORD-1:0], final_high_sum_g6[DWORD-1:0]};
-  end
-
-  // output FIFO
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_read_s1 <= 1'b0;
-      out_read_s2 <= 1'b0;
-      out_count <= 3'd0;
-      out_head <= 2'd0;
-      out_tail <= 2'd0;
-    end else begin
-      out_read_s1 <= out_issue;
-      out_read_s2 <= out_read_s1;
-      if (out_read_s2) out_tail <= out_tail + 2'd1;
-      if (out_pop) out_head <= out_head + 2'd1;
-      if (out_read_s2 && !out_pop) out_count <= out_count + 3'd1;
-      else if (!out_read_s2 && out_pop) out_count <= out_count - 3'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (out_read_s2)
-      out_fifo[out_tail] <= final_select_high ? b_rd_data[DWORD-1:0] : b_rd_data[2*DWORD-1:DWORD];
-  end
-
-  assign rec_out_valid = (out_count != 3'd0);
-  assign rec_out_data = out_fifo[out_head];
   assign rec_result_ready = (rec_state == ST_OUTPUT);
-  assign rec_busy = (rec_state != ST_IDLE) || (rec_scan_state == SC_READ) || rec_ks_held ||
-      (rec_scan_state == SC_NORMALIZE) || (rec_ks_pending != 4'd0) || horner_valid_h1 ||
+  assign rec_busy = (rec_state != ST_IDLE) || scan_busy || rec_ks_held ||
+      (rec_ks_pending != 4'd0) || horner_valid_h1 ||
       horner_valid_h2 || horner_valid_h3 || horner_valid_h4 || horner_valid_h5 || horner_valid_h6 ||
-      horner_valid_h7 || r_wr_en || final_valid_g1 ||
-      final_valid_g2 || final_valid_g3 || final_valid_g4 || final_valid_g5 ||
-      final_valid_g6 || b_wr_en;
+      horner_valid_h7 || horner_valid_h8 || r_wr_en || final_busy;
 
 endmodule
