@@ -134,3 +134,85 @@ the known-issues list of the README.
        is dropped, and zeroization waits for every outstanding read.
      - test ``top_*_abort_load_slow_memory`` and the key setup checker (no
        key store write after an abort)
+
+Review of the slot and fence change
+-----------------------------------
+
+The change to three job slots, short and long fences and oldest-first
+issue was reviewed before it was built, by one reviewer who got only the
+requirements and the changed architecture. Cases 18 to 24 are its
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 26 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 18
+     - With the next step's product waiting in a third slot, a younger
+       program could read a ladder vector before the older product's last
+       write landed, or a product granted out of order could overwrite a
+       vector that a waiting product had yet to read.
+     - data corruption
+     - A program waits for every older program that writes what it reads,
+       reads what it writes or writes what it writes. Age is acceptance
+       order, a context's products are accepted in program order, and an
+       older program counts as finished at its last short fence and its
+       ``m_r`` store.
+     - tests ``seq_*`` (hazards across three job slots), ``ctxmgr_*``
+       (program order) and the context manager checker
+   * - 19
+     - In the service slot a short fence of a service program could
+       overtake the long fence of a raw operation, and a shared count
+       would release the raw operation's dependent constant write early.
+     - data corruption
+     - Short and long fences return on separate outputs. Program engines
+       count short fences, and key setup counts long fences of the service
+       slot.
+     - tests ``seq_*`` (raw operation and service program at once) and
+       ``keys_*``
+   * - 20
+     - The plan named two tree waits, but a product has four tree results
+       (``s`` tail, ``s_r``, ``t`` tail, ``sigma``), and a short fence
+       returns before them.
+     - data corruption
+     - Each result has its own wait, the tree returns results in order,
+       and the tail register is cleared when the second extension starts.
+     - test ``seq_small`` (class 1 with ``k = 9``, where tree results
+       arrive after the short fence)
+   * - 21
+     - An abort that flushed a program from its slot would leave its late
+       tree results to the slot's next program, on another context.
+     - data corruption
+     - A program once accepted always runs to completion. An aborted job
+       only stops offering products and discards their results.
+     - tests ``top_*_abort_running`` and ``expctl_*`` (abort with products
+       in flight)
+   * - 22
+     - The RSA-2048 CRT budget holds only if the two half ladders run
+       interleaved. Run one after the other, four products per step become
+       two, and the estimate is about 465,000 cycles.
+     - missed target
+     - The architecture states that RSA_PRIVATE interleaves the ladders of
+       ``p`` and ``q`` step by step.
+     - not yet covered (RSA_PRIVATE is not built); the four-stream figure
+       of test ``seq_large``
+   * - 23
+     - The memory table gave the bank area as 16 rows, which is too small
+       for a 4,096-bit key.
+     - minor (wording)
+     - The area is 16 bank vectors of ``ROWS`` words per bank, and the text
+       says so.
+     - none needed
+   * - 24
+     - The block diagram and the units table still showed two job slots,
+       and a chain of dependent products (about 367 cycles) exceeds 340.
+     - minor
+     - Diagram and table fixed. The 340-cycle target is the average
+       interval of the products of one RSA_PUBLIC job, whose two products
+       per step are independent.
+     - test ``top_large_perf_product_2048``
