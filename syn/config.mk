@@ -24,6 +24,8 @@ export SDC_FILE = $(SJP_ROOT)/syn/sjp.sdc
 # The flow still maps through ABC against the cell library afterwards.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Read-only tables are mapped to logic before the RAM size check.
+export SYNTH_CANONICALIZE_TCL = $(SJP_ROOT)/syn/canonicalize.tcl
 
 # timing corners (1.08 V, 125 C and 1.32 V, -40 C)
 export CORNERS = slow fast

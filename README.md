@@ -11,7 +11,7 @@ clock on IHP SG13G2.
  AXI4-Lite ─► host port ─► context manager ─┬─► exponentiation controller
    (regs, queues, irq)                       ├─► key setup ─► key store
                                              │
-              job slot 0, job slot 1 ◄───────┘    service slot ◄─ key setup
+           job slots 0, 1, 2 ◄───────────┘    service slot 3 ◄─ key setup
                          └──────► sequencer ◄────────┘
                                      │ one lane operation per cycle
                       ┌──────────────┴───────────────┐
@@ -38,6 +38,9 @@ clock on IHP SG13G2.
   over the length of e (at most 64 bits), and final reduction into
   `[0, N)`.
 - Channel tables built on chip after every reset, in the lanes.
+- A sequencer with three job slots and a service slot. Dependent phases of
+  a product wait on short fences that return at the working-RAM write
+  latency, so the other slots fill the lanes in the meantime.
 
 The specification is `doc/interface.rst`, the design is described in
 `doc/architecture.rst`, and `doc/design_review.rst` keeps the design review.
@@ -81,7 +84,7 @@ assertions of every unit.
   and the key objects are built from them with the package. RSA_PUBLIC of
   each signature must give the encoded message.
 - `make formal` proves the context manager's bank and order properties
-  with SymbiYosys at 2 contexts. The task `arb` is an unbounded proof, and
+  with SymbiYosys at 2 contexts and three job slots. The task `arb` is an unbounded proof, and
   `banks`, `order` and `states` are bounded at depth 12. The same
   properties run as concurrent assertions in the checker. The task
   `progress` (depth 30) fails and is listed below.
@@ -104,23 +107,28 @@ Figures are clock cycles, printed by the tests on lines starting with
 
 | figure | build | measured | target | measured by |
 | --- | --- | --- | --- | --- |
-| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 351 | 340 | test `top_large_perf_product_2048` |
-| 2,048-bit product, two independent products in the two job slots | large | 302 | | test `seq_large` |
-| 2,048-bit product, dependent chain in one slot | large | 415 | | test `seq_large` |
-| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,176 | | test `top_small_perf_product_2048` |
-| busy context's product rate while another context loads and commits 2,048-bit keys, share of its unloaded rate | large | 0.77 or more | 0.5 | test `top_large_perf_half_rate` |
-| the same, three busy contexts | small | 0.70 or more | 0.5 | test `top_small_perf_half_rate` |
-| key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,540 | 25,000 | test `top_large_perf_key_setup_loaded` |
-| key setup of a 2,048-bit public key, no other traffic | large | 3,651 | | test `top_large_perf_key_setup_loaded` |
+| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.4 | 340 | test `top_large_perf_product_2048` |
+| 2,048-bit product, ladder of two dependent products per step | large | 315 | | test `seq_large` |
+| 2,048-bit product, dependent chain in one slot | large | 349 | | test `seq_large` |
+| 1,024-bit product, four independent streams over three job slots | large | 91 | | test `seq_large` |
+| 1,024-bit product (class 4), independent products | small | 325 | | test `seq_small` |
+| key setup of a 2,048-bit public key, no other traffic | large | 3,511 | | test `keys_large` |
 | table build after reset | large | 50,077 | | test `keys_large` |
 | table build after reset | small | 59,209 | | test `keys_small` |
+| reverse converter alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +0.80 ns | 0 | `make synth-unit TOP=sjp_revconv` |
 | lane alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +1.34 ns | 0 | `make synth-unit TOP=sjp_lane` |
-| sequencer alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +2.12 ns | 0 | `make synth-unit TOP=sjp_seq` |
+
+The half-rate and loaded key-setup figures (tests `top_large_perf_half_rate`,
+`top_small_perf_half_rate` and `top_large_perf_key_setup_loaded`) are
+printed by every `make test` run. They were measured at 0.77, 0.70 and
+4,540 cycles before the sequencer gained its third job slot and have not
+been recorded since. The lane and sequencer figures of the synthesis rows
+also predate that change.
 
 The RSA-2048 CRT figures are not measured, because RSA_PRIVATE is not
-built yet. Synthesis has been run on the lane, the sequencer and the
-reverse converter alone, not on the whole block, and no layout has been
-run.
+built yet. `doc/architecture.rst` estimates about 394,000 cycles in the
+large build and 1,390,000 in the small one from the product figures above.
+No layout has been run.
 
 ## Known issues
 
@@ -130,25 +138,21 @@ listed in `dv/known_failures.list`), or a feature not yet built.
 - RSA_PRIVATE (CRT with Garner recombination and verify-after-sign) is not
   built. It completes BAD_COMMAND, and KEY_LOAD of a private key completes
   KEY_INVALID. The RSA-2048 CRT cycle targets are therefore not measured.
-- `top_large_perf_product_2048` fails: a 2,048-bit product takes 351 cycles
-  issue to issue within a ladder, against 340. The two products of a ladder
-  step finish close together, and the next step waits for both, so the
-  lanes drain at every step. A fence that returns at the write latency
-  when no tree result is pending would shorten every barrier wait.
-- The reverse converter misses 96 MHz after synthesis at the slow corner
-  (worst setup slack -2.18 ns, `make synth-unit TOP=sjp_revconv`), in its
-  multiplies and wide adds. `rtl/conv/sjp_revconv_recon.v` is also longer
-  than the 600 lines after which a module should be split.
 - `make formal` task `progress` fails its 24-cycle completion bound. When
   a load is aborted after key setup has already finished it, the context
-  manager now zeroizes that key, and with several such loads queued a
-  watched command waits longer than the bound. The bound was set before
-  that fix and has not been reviewed since.
-- `make coverage` and `make mutants` are not yet part of CI. Each took
-  about 30 to 60 minutes on a loaded machine, and neither has been rerun
-  on the final tree. Coverage was last measured before the abort-during-
-  writeback test existed, and rows 4 and 5 of the mutants have not been
-  rerun with the sequencer test's new watchdog.
+  manager zeroizes that key, and with several such loads queued a watched
+  command waits longer than the bound. A bound derived from the
+  specification has not been proved yet.
+- `make synth` has not completed on the whole large build. It first
+  stopped on the flow's RAM size check, which constant tables tripped; they
+  are now mapped to logic before that check (`syn/canonicalize.tcl`). A
+  whole-block run then did not finish within an hour on this machine, and
+  only the lane, the sequencer and the reverse converter have been timed
+  alone. No layout has been run.
+- `make coverage` and `make mutants` are not part of CI. Coverage was last
+  measured before the abort-during-writeback test and the sequencer's third
+  job slot existed, and the mutant table has not been rerun in full on
+  this tree.
 - Hold slack at the fast corner is negative on the SRAM macro inputs in
-  the synthesis-only timing runs (-0.29 ns), because clocks are ideal
+  the synthesis-only timing runs (-0.32 ns), because clocks are ideal
   before clock-tree synthesis. Layout with hold repair has not been run.
