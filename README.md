@@ -107,7 +107,10 @@ Figures are clock cycles, printed by the tests on lines starting with
 
 | figure | build | measured | target | measured by |
 | --- | --- | --- | --- | --- |
-| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.4 | 340 | test `top_large_perf_product_2048` |
+| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.6 | 340 | test `top_large_perf_product_2048` |
+| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,158.6 | | test `top_small_perf_product_2048` |
+| busy context's product rate while another context loads and commits 2,048-bit keys, share of its unloaded rate | large | 0.75 or more | 0.5 | test `top_large_perf_half_rate` |
+| key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,442 | 25,000 | test `top_large_perf_key_setup_loaded` |
 | 2,048-bit product, ladder of two dependent products per step | large | 315 | | test `seq_large` |
 | 2,048-bit product, dependent chain in one slot | large | 349 | | test `seq_large` |
 | 1,024-bit product, four independent streams over three job slots | large | 91 | | test `seq_large` |
@@ -118,12 +121,8 @@ Figures are clock cycles, printed by the tests on lines starting with
 | reverse converter alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +0.80 ns | 0 | `make synth-unit TOP=sjp_revconv` |
 | lane alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +1.34 ns | 0 | `make synth-unit TOP=sjp_lane` |
 
-The half-rate and loaded key-setup figures (tests `top_large_perf_half_rate`,
-`top_small_perf_half_rate` and `top_large_perf_key_setup_loaded`) are
-printed by every `make test` run. They were measured at 0.77, 0.70 and
-4,540 cycles before the sequencer gained its third job slot and have not
-been recorded since. The lane and sequencer figures of the synthesis rows
-also predate that change.
+The lane figure of the synthesis rows predates the sequencer's third job
+slot.
 
 The RSA-2048 CRT figures are not measured, because RSA_PRIVATE is not
 built yet. `doc/architecture.rst` estimates about 394,000 cycles in the
