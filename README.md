@@ -65,8 +65,8 @@ generator and runs `make lint elab test formal`.
 
 `dv/tests.list` names every test, and `make test` builds each with
 Verilator and runs it with assertions on, from random initial state, on a
-fixed seed. The last run passed 69 tests, with one known failure listed
-below, in 18 minutes on 8 cores. The bound checkers in `dv/checkers/` hold the concurrent
+fixed seed. The last run passed 72 tests with no known failure, in about
+30 minutes on 8 cores shared with other builds. The bound checkers in `dv/checkers/` hold the concurrent
 assertions of every unit.
 
 - Unit testbenches for the lane array, the sequencer with the lane array,
@@ -110,6 +110,7 @@ Figures are clock cycles, printed by the tests on lines starting with
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.6 | 340 | test `top_large_perf_product_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,158.6 | | test `top_small_perf_product_2048` |
 | busy context's product rate while another context loads and commits 2,048-bit keys, share of its unloaded rate | large | 0.75 or more | 0.5 | test `top_large_perf_half_rate` |
+| the same, three busy contexts | small | 0.70 or more | 0.5 | test `top_small_perf_half_rate` |
 | key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,442 | 25,000 | test `top_large_perf_key_setup_loaded` |
 | 2,048-bit product, ladder of two dependent products per step | large | 315 | | test `seq_large` |
 | 2,048-bit product, dependent chain in one slot | large | 349 | | test `seq_large` |
