@@ -380,7 +380,7 @@ module sjp_ctxmgr_checker (
           assert (!(job_prg_valid[s] && job_prg_valid[t] && ctx_now[s] == ctx_now[t]))
           else $error("context %0d offers two products at once", ctx_now[s]);
         end
-        if (job_prg_valid[s] && job_prg_ready[s] && ctx_now[s] >= 0) begin
+        if (job_prg_valid[s] && job_prg_ready[s]) begin
           assert (number_now[s] == taken[ctx_now[s]])
           else
             $error(
@@ -391,7 +391,7 @@ module sjp_ctxmgr_checker (
       end
       for (int c = 0; c < CONTEXTS; c++) accepted[c] <= taken[c];
       offer_held_q <= job_prg_valid & ~job_prg_ready;
-      grant_ctx_q <= -1;
+      grant_ctx_q  <= -1;
       for (int c = 0; c < CONTEXTS; c++) begin
         if (prod_valid[c] && prod_ready[c]) begin
           grant_ctx_q <= c;

@@ -7,7 +7,10 @@ progress
 arb
 
 # PDR does not close on the 16-entry command queue within the time budget, so
-# the queue and bank tasks are bounded. Only the lane arbiter is proved.
+# the queue and bank tasks are bounded. Only the lane arbiter is proved. The
+# progress depth is its bound plus 6 cycles for the state before the watched
+# push. For that task dc2 shrinks the AIG once and CaDiCaL solves the frames,
+# which is faster here than the default solver.
 [options]
 banks: mode bmc
 banks: depth 12
@@ -16,14 +19,14 @@ states: depth 12
 order: mode bmc
 order: depth 12
 progress: mode bmc
-progress: depth 30
+progress: depth 56
 arb: mode prove
 
 [engines]
 banks: abc bmc3
 states: abc bmc3
 order: abc bmc3
-progress: abc bmc3
+progress: abc dc2; bmc3 -c
 arb: abc pdr
 
 [script]

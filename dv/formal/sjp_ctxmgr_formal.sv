@@ -46,9 +46,23 @@ module sjp_ctxmgr_formal (
   // Stand-ins answer within RESPONSE cycles, at most OUTSTANDING commands are
   // in flight, and a watched command must complete within PROGRESS_BOUND
   // cycles of its push.
+  //
+  // The bound is derived for 2 contexts, where the slowest command is a
+  // KEY_LOAD. Only a shadow slot can be RETIRED or ZEROIZING, so a context
+  // has one zeroization at a time and needs a load or a commit before the
+  // next. At most four zeroizations stand ahead of the load's completion:
+  // one of each context before the load can start, one after the other
+  // context's load, and its own if it is aborted after key setup has
+  // finished it. A job that still holds the slot ends sooner than a
+  // zeroization. Once the load can start it is the oldest that can, so at
+  // most one other load runs ahead of it, and with OUTSTANDING = 2 at most
+  // one other completion is posted before its own. A load or a zeroization
+  // holds key setup for 2 * RESPONSE + 3 = 7 cycles, and a completion takes
+  // RESPONSE + 2 = 4 cycles plus RESPONSE + 1 = 3 for the one ahead. With the
+  // cycle of the push that is 1 + 4 * 7 + 2 * 7 + 4 + 3 = 50.
   localparam RESPONSE = 2;
   localparam OUTSTANDING = 2;
-  localparam PROGRESS_BOUND = 24;
+  localparam PROGRESS_BOUND = 50;
   localparam AGE_W = 8;
 
   input clk;

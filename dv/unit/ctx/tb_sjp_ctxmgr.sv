@@ -284,9 +284,10 @@ module tb_sjp_ctxmgr;
           ST_ABORTED: begin
             if (!before_abort) error($sformatf("load %0d ABORTED without abort", p.serial));
             if (load_started.exists(p.serial)) model_staged[c] = 0;
-            if (check_abort_cleared && load_bank_of.exists(p.serial) &&
-                bank_state[load_bank_of[p.serial][BANK_W-1:1]*8+load_bank_of[p.serial][0]*4+:3]
-                != BANK_EMPTY)
+            if (check_abort_cleared && load_bank_of.exists(
+                    p.serial
+                ) && bank_state[load_bank_of[p.serial][BANK_W-1:1]*8+
+                                load_bank_of[p.serial][0]*4+:3] != BANK_EMPTY)
               error($sformatf("aborted load %0d completed before its slot was cleared", p.serial));
           end
           ST_KEY_INVALID: begin
@@ -370,7 +371,7 @@ module tb_sjp_ctxmgr;
       prod_valid <= '0;
       job_prg_ready <= '0;
       job_prg_done <= '0;
-      ks_busy = 0;
+      ks_busy   = 0;
       zero_busy = 0;
       for (s = 0; s < JOB_SLOTS; s++) seq_busy[s] = 0;
       rr_last = CONTEXTS - 1;
@@ -540,7 +541,7 @@ module tb_sjp_ctxmgr;
         bit finish_now;
         int finishing;
         finish_now = 1;
-        finishing = 0;
+        finishing  = 0;
         for (s = 0; s < JOB_SLOTS; s++) begin
           if (seq_busy[s] > 1 || (seq_busy[s] == 1 && job_prg_valid[s] && job_prg_ready[s]))
             finish_now = 0;
@@ -1012,8 +1013,8 @@ module tb_sjp_ctxmgr;
     wait_idle();
     seq_latency_max = 30;
     if (seq_most_held[3] != JOB_SLOTS)
-      error($sformatf("lone context held %0d slots at most, expected %0d", seq_most_held[3],
-                      JOB_SLOTS));
+      error($sformatf(
+            "lone context held %0d slots at most, expected %0d", seq_most_held[3], JOB_SLOTS));
     check_test("lone_context_fills_slots", e);
 
     // The sequencer takes offers late, so a context's next product is
@@ -1044,8 +1045,12 @@ module tb_sjp_ctxmgr;
     if (seq_joint_dones == 0) error("no two slots finished in the same cycle");
     for (c = 0; c < CONTEXTS; c++) begin
       if (prod_seen_done[c] != prod_expected_done[c])
-        error($sformatf("context %0d saw %0d product dones, the sequencer gave %0d", c,
-                        prod_seen_done[c], prod_expected_done[c]));
+        error($sformatf(
+              "context %0d saw %0d product dones, the sequencer gave %0d",
+              c,
+              prod_seen_done[c],
+              prod_expected_done[c]
+              ));
     end
     check_test("done_routing_joint_finish", e);
 

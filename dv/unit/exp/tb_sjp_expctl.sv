@@ -536,7 +536,8 @@ module tb_sjp_expctl;
             ABORT_IN_FLIGHT: begin
               int in_flight;
               in_flight = 0;
-              for (int s = 0; s < JOB_SLOTS; s++) if (slot[s].busy && slot[s].job == job) in_flight++;
+              for (int s = 0; s < JOB_SLOTS; s++)
+              if (slot[s].busy && slot[s].job == job) in_flight++;
               fire = (in_flight >= job.abort_value);
               if (fire) job.in_flight_at_abort = in_flight;
             end
@@ -568,8 +569,9 @@ module tb_sjp_expctl;
         int pick;
         pick = -1;
         for (int s = 0; s < JOB_SLOTS; s++) begin
-          if (slot[s].busy && !slot[s].started && !blocked(s) &&
-              (pick < 0 || slot[s].age < slot[pick].age))
+          if (slot[s].busy && !slot[s].started && !blocked(
+                  s
+              ) && (pick < 0 || slot[s].age < slot[pick].age))
             pick = s;
         end
         if (pick >= 0) start_product(pick);
@@ -644,11 +646,12 @@ module tb_sjp_expctl;
     job = slot[s].job;
     ok = operand(job, slot[s].desc[PRG_X_SRC+:2], int'(slot[s].desc[PRG_X+:VEC_W]), job.bank,
                  slot[s].x);
-    ok &= operand(job, slot[s].desc[PRG_Y_SRC+:2], int'(slot[s].desc[PRG_Y+:VEC_W]), job.bank,
-                  slot[s].y);
+    ok &= operand(
+        job, slot[s].desc[PRG_Y_SRC+:2], int'(slot[s].desc[PRG_Y+:VEC_W]), job.bank, slot[s].y
+    );
     if (!ok)
-      error($sformatf("job %0d: product %0d reads an unwritten or foreign vector", job.id,
-                      slot[s].index));
+      error($sformatf(
+            "job %0d: product %0d reads an unwritten or foreign vector", job.id, slot[s].index));
     vec_valid[slot[s].z] = 0;
     slot[s].started = 1;
     slot[s].left = $urandom_range(prod_latency_min, prod_latency_max);
@@ -688,8 +691,11 @@ module tb_sjp_expctl;
         if (step_of(job, slot[t].index) < step) begin
           job.early_grants++;
           if (!bit_free)
-            error($sformatf("job %0d: product %0d granted before the step before it is done",
-                            job.id, job.products));
+            error($sformatf(
+                  "job %0d: product %0d granted before the step before it is done",
+                  job.id,
+                  job.products
+                  ));
         end
       end
     end
@@ -992,8 +998,8 @@ module tb_sjp_expctl;
     queue_job(job);
     run_all("early offer");
     check(job.most_in_flight == JOB_SLOTS, $sformatf(
-          "early offer: at most %0d products in flight, expected %0d", job.most_in_flight,
-          JOB_SLOTS));
+          "early offer: at most %0d products in flight, expected %0d", job.most_in_flight, JOB_SLOTS
+          ));
     check(job.early_grants > 0, "early offer: no product granted before the step before was done");
 
     // abort while every job slot holds a product of the job
@@ -1004,8 +1010,13 @@ module tb_sjp_expctl;
       queue_job(job);
       run_all("abort in flight");
       check(job.aborted && job.in_flight_at_abort == JOB_SLOTS && job.status == ST_ABORTED,
-            $sformatf("abort in flight: job %0d aborted %0d with %0d in flight, status %0d",
-                      job.id, job.aborted, job.in_flight_at_abort, job.status));
+            $sformatf(
+            "abort in flight: job %0d aborted %0d with %0d in flight, status %0d",
+            job.id,
+            job.aborted,
+            job.in_flight_at_abort,
+            job.status
+            ));
     end
     set_random_timing();
 
