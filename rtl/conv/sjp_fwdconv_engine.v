@@ -107,13 +107,20 @@ module sjp_fwdconv_engine #(
   endgenerate
 
   // input registers
+  // We look the constants up ahead of the input register. The step fields of
+  // every lane come from one register in the converter, so the products of s1
+  // have to start from this lane's own flops to fit the cycle.
+  wire [ROW_W:0] step_index = {step_row, step_base};
+
   reg in_valid;
   reg in_first;
   reg in_last;
   reg in_bank;
   reg [1:0] in_slot;
   reg [ROW_W-1:0] in_row;
-  reg in_base;
+  reg [C_W-1:0] in_c;
+  reg [23:0] in_c2;
+  reg [WORD-1:0] in_c3;
   reg [DWORD-1:0] in_word;
   reg [CLASS_W-1:0] in_class;
 
@@ -128,15 +135,13 @@ module sjp_fwdconv_engine #(
     in_bank  <= step_bank;
     in_slot  <= step_slot;
     in_row   <= step_row;
-    in_base  <= step_base;
+    in_c     <= table_c[step_index];
+    in_c2    <= table_c2[step_index];
+    in_c3    <= table_c3[step_index];
     in_word  <= step_word;
     in_class <= step_class;
   end
 
-  wire [ROW_W:0] in_index = {in_row, in_base};
-  wire [C_W-1:0] in_c = table_c[in_index];
-  wire [23:0] in_c2 = table_c2[in_index];
-  wire [WORD-1:0] in_c3 = table_c3[in_index];
   wire in_owned = (LANE == 0) ? ({1'b0, in_row} <= {1'b0, in_class}) :
       ({1'b0, in_row} < {1'b0, in_class});
 
