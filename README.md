@@ -87,7 +87,10 @@ assertions of every unit.
   with SymbiYosys at 2 contexts and three job slots. The task `arb` is an unbounded proof, and
   `banks`, `order` and `states` are bounded at depth 12. The same
   properties run as concurrent assertions in the checker. The task
-  `progress` (depth 30) fails and is listed below.
+  `progress` proves, at depth 56, that a watched command completes within
+  50 cycles of its push at 2 contexts, a bound derived from the
+  specification (at most four zeroizations, one other load and one
+  completion ahead of it).
 - `make coverage` measured 99.2% of line points and 97.8% of branch points
   of the RTL, after the exclusions in `dv/coverage_exclusions.list`, and 43
   of the 44 cover points of `dv/testplan.rst`. That run predates the test
@@ -138,11 +141,6 @@ listed in `dv/known_failures.list`), or a feature not yet built.
 - RSA_PRIVATE (CRT with Garner recombination and verify-after-sign) is not
   built. It completes BAD_COMMAND, and KEY_LOAD of a private key completes
   KEY_INVALID. The RSA-2048 CRT cycle targets are therefore not measured.
-- `make formal` task `progress` fails its 24-cycle completion bound. When
-  a load is aborted after key setup has already finished it, the context
-  manager zeroizes that key, and with several such loads queued a watched
-  command waits longer than the bound. A bound derived from the
-  specification has not been proved yet.
 - `make synth` has not completed on the whole large build. It first
   stopped on the flow's RAM size check, which constant tables tripped; they
   are now mapped to logic before that check (`syn/canonicalize.tcl`). A
