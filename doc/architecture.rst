@@ -251,6 +251,12 @@ cycle with no ready job operation the service slot issues for free. Key
 setup therefore gets at least 3/8 of the lanes when it has work, and jobs
 keep at least 5/8.
 
+For the private operation both converters also work on the key store.
+The reverse converter can write its result words into the key store
+instead of memory, and can skip the final reduction and write the exact
+value of the vector. The forward converter can overwrite every key store
+word with zero as it reads it.
+
 Memories
 ~~~~~~~~
 
@@ -262,16 +268,17 @@ memory        where        holds                                 large build
 constant RAM  every lane   matrices, split entries, class and    4,096 × 32
                            bank vectors
 working RAM   every lane   residue vectors, two reads per cycle  2,048 × 32
-redundant     sequencer    the ``m_r`` word of every vector and  512 × 32
+redundant     sequencer    the ``m_r`` word of every vector and  1,024 × 32
 store                      per-bank scalars
-key store     key setup    binary key material of every bank     12,288 × 64
+key store     key setup    binary key material of every bank,    13,377 × 64
+                           private scratch, the constant 2^(S/2)
 ============= ============ ===================================== =============
 
 The constant RAM of a lane holds, for each of its own target rows, the
 column of the matrix over all ``k_max`` sources in both directions, the
 split entries of its own source rows for every tail and for ``m_r``, the
-class vectors of its rows, and 16 bank vectors of ``ROWS`` words for
-every bank.
+class vectors of its rows, and the three modulus groups of every bank
+(see `Private keys`_), 88 words per bank in the large build.
 
 Key setup
 ---------
@@ -303,6 +310,136 @@ The bit only decides which vector each product writes, so the timing
 depends on the length of e alone. The reverse converter computes the
 mixed-radix digits of the left residues, rebuilds the binary value and
 reduces it into ``[0, N)``.
+
+Programs
+~~~~~~~~
+
+A program descriptor names its kind, class, bank and modulus group, and
+its operand vectors. The sequencer runs three kinds.
+
+============== ========================================================
+kind           does
+============== ========================================================
+PRODUCT        ``z = x·y·M^-1`` as above
+PRODUCT2       ``z = (x·y + x2·y2)·M^-1``, the two products summed in
+               the accumulators before the first reduction
+VERIFY         the verify check of a private job (see below), no result
+               vector, a pass or fail bit with the completion
+============== ========================================================
+
+The modulus group (N, p or q) picks the constants ``C``, ``B`` and the
+redundant modulus scalar of the product from the pinned bank, so one bank
+serves the three moduli of a private key. ``x`` is a working vector or the
+constant 1 (sent on the broadcast bus), ``y`` is a working vector, a bank
+vector of the group (by its kind) or 1, and ``x2``, ``y2`` follow the same
+rules with ``x2`` always a working vector. PRODUCT2 costs one more
+multiply-accumulate per channel in its first phase and nothing else.
+
+The redundant store has a copy request for key setup, which moves the
+``m_r`` word of a product result into a bank scalar.
+
+Private operation
+-----------------
+
+RSA_PRIVATE computes ``m = c^d mod N`` with the CRT. The primes ``p`` and
+``q`` of a key of ``S`` bits are exactly ``S/2`` bits long, so both use the
+class of ``S/2`` bits (class 1 for a 2,048-bit key in the large build) and
+every vector of both lies in the same channels. A job runs these steps.
+
+1. Convert ``c`` into N's class with the compare against N (INPUT_RANGE as
+   for RSA_PUBLIC). Convert its low half ``c_lo`` and its high half
+   ``c_hi`` (``S/128`` words each) into the primes' class.
+2. ``x_p = PRODUCT2(c_lo, R2p; c_hi, Xp)`` modulo ``p``, where ``Xp =
+   2^(S/2)·M_p^2 mod p``, gives ``c·M_p mod p`` in Montgomery form. The
+   same with ``R2q`` and ``Xq`` gives ``x_q``. Both halves are below
+   ``2^(S/2) <= 2p``, so they are legal product inputs.
+3. Both Montgomery ladders run interleaved over exactly ``S/2`` bits of
+   ``dp`` and ``dq``, from ``R0 = Mont(1, R2)`` and ``R1 = x``, two products
+   per bit and modulus. A ladder step offers its four products (both
+   ladders) in a fixed order, so timing depends only on ``S``.
+4. ``a_q = Mont_q(R0_q, 1)`` leaves q's Montgomery form, and ``h =
+   PRODUCT2(R0_p, QINV; a_q, QNM)`` modulo ``p``, with ``QINV = qinv`` and
+   ``QNM = (p - qinv)·M_p mod p``, gives ``h ≡ qinv·(a_p - a_q) (mod
+   p)``. Note that ``a_q`` is not reduced (``a_q < (k+1)q``). The same
+   vector ``a_q`` goes into ``h`` and, below, into ``m``.
+5. The reverse converter turns ``a_q`` into binary exactly (no reduction,
+   ``S/128 + 1`` words) and ``h`` with reduction into ``[0, p)``, and
+   writes both into the context's scratch area of the key store. The
+   forward converter reads them back into N's class and clears every
+   scratch word as it reads it.
+6. ``m̄ = PRODUCT2(h, QR2; a_q, R2)`` modulo N, with ``QR2 = q·M^2 mod
+   N``, is ``(a_q + h·q)·M mod N``, and ``m_out = Mont(m̄, 1)``.
+7. The verify ladder runs over e from ``m̄`` as in RSA_PUBLIC and leaves
+   Montgomery form, giving ``v``. VERIFY then checks ``v ≡ c (mod N)``.
+8. If the check passes, the reverse converter reduces ``m_out`` into
+   ``[0, N)`` and writes it. Otherwise the job completes VERIFY_FAIL and
+   writes nothing.
+
+The verify check needs no reverse conversion. ``v < (k+1)N`` and ``c <
+N``, so when ``v ≡ c`` the difference ``v - c`` is ``j·N`` with ``0 <= j
+<= k``, and ``t = v·N^-1 + c·(-N^-1)`` is that same ``j`` in every left
+channel. VERIFY forms ``t`` per channel with two multiply-accumulates from
+the bank vectors ``N^-1`` and ``-N^-1``, makes it canonical, and passes
+when every left channel holds the same value and that value is at most
+``k+1``. If every channel agrees, ``v - c ≡ j·N (mod M)`` and
+``|v - c - j·N| < M``, so the check is exact.
+
+A job writes the scratch area only in step 5, and step 5's conversions
+always run once it has started, even when the job is aborted, so no
+intermediate value of a private job outlives the job.
+
+Wider product inputs
+~~~~~~~~~~~~~~~~~~~~
+
+Some inputs of the private operation exceed ``(k+2)p``: ``a_q < (k+1)q <
+2(k+1)p`` as an input modulo ``p``, and PRODUCT2 sums two products. For
+inputs with ``x·y + x2·y2 < 3(k+2)^2 p^2`` the result stays below ``(k+2)
+p`` as long as ``3(k+2)^2 p <= M``, which holds with more than 16 bits to
+spare at every size, because ``p < 2^(S/2)`` and the class of ``S/2`` bits
+gives ``M > 2^(32(k-1))``. The testbench checks the integer value of every
+vector it reconstructs against these bounds.
+
+Private keys
+~~~~~~~~~~~~
+
+A private key's bank holds three modulus groups. Group N is laid out at
+full height (``ROWS`` words per kind), and groups p and q at half height
+(``HALF_ROWS = CLASSES/2 + 1``), because the primes' class is at most half
+the largest.
+
+===== ============== =========================================================
+group kinds          vectors
+===== ============== =========================================================
+N     0 to 7         ``C``, ``B``, ``R2`` (left, right), ``N^-1``, ``-N^-1``,
+                     ``QR2`` (left, right)
+p     0 to 9         ``C``, ``B``, ``R2p``, ``Xp``, ``QINV``, ``QNM``
+                     (the last four left and right)
+q     0 to 5         ``C``, ``B``, ``R2q``, ``Xq`` (the last two left and right)
+===== ============== =========================================================
+
+A public key fills only group N's first five kinds. The redundant store
+keeps 16 scalars per bank, the ``m_r`` word of kind ``k`` of group ``g``
+at ``5g + k/2`` and the modulus itself at ``5g``.
+
+Key setup of a private key fetches the whole blob, checks the fields
+(``p`` and ``q`` odd and exactly ``S/2`` bits, ``qinv < p``, ``R2p < p``,
+``R2q < q``), and runs the public-key steps three times, for N in N's
+class and for ``p`` and ``q`` in the primes' class, each with its own
+Fermat inverses, constants and bank check. It then forms the extra
+constants on the lanes.
+
+* ``-N^-1`` with one multiply-accumulate per left channel.
+* ``p·q = N``, checked as ``(p·q)·N^-1 = 1`` in every left channel of N's
+  class. Both sides are below ``M``, so this is equality of integers.
+* ``QR2 = Mont(Mont(q, R2), R2)`` modulo N.
+* ``Xp = Mont(Mont(T, R2p), R2p)`` with ``T = 2^(S/2)``, which key setup
+  writes into the key store and converts, and the same for ``Xq``.
+* ``QNM = Mont(p - qinv, R2p)``, where ``p - qinv`` is formed as ``p·1 +
+  qinv·(m - 1)`` in every channel and its ``m_r`` word from the binary
+  values.
+* The check ``qinv·q ≡ 1 (mod p)``: ``Mont(Mont(qinv, q), R2p)`` must give
+  ``1 + j·p`` with the same small ``j`` in every left channel, tested like
+  the round trip of the bank check.
 
 Cycle budgets
 -------------

@@ -169,9 +169,7 @@ RSA_PUBLIC  3      input operand                    result
 RSA_PRIVATE 4      input operand                    result
 =========== ====== ================================ ===============
 
-Any other opcode completes with BAD_COMMAND in its context's order. In this
-release RSA_PRIVATE also completes with BAD_COMMAND (see the known issues
-in the README).
+Any other opcode completes with BAD_COMMAND in its context's order.
 
 Completion status
 -----------------
@@ -181,7 +179,8 @@ status        value meaning
 ============= ===== ========================================================
 OK            0     done (a job's result is written)
 ABORTED       1     the command was ended by an abort of its context
-NO_KEY        2     job on a context without an ACTIVE bank
+NO_KEY        2     job on a context without an ACTIVE bank, or
+                    RSA_PRIVATE on a bank that holds a public key
 KEY_INVALID   3     a key field or the bank check failed, or KEY_COMMIT
                     found no READY slot
 INPUT_RANGE   4     the input operand is not below N
@@ -201,6 +200,12 @@ An input operand and a result of a job on a key of size ``S`` are ``S/64``
 words. A result is always reduced into ``[0, N)``. The input must be below
 ``N``, otherwise the job completes with INPUT_RANGE and writes nothing.
 
+RSA_PUBLIC writes ``c^e mod N``. RSA_PRIVATE writes ``c^d mod N``,
+computed from p, q, dp, dq and qinv, and only after checking that the
+result raised to e gives back ``c`` modulo N. If that check fails the job
+completes VERIFY_FAIL and writes nothing. RSA_PRIVATE on a bank that holds
+a public key completes NO_KEY and reads nothing.
+
 A public key blob is:
 
 ========================= ==================================================
@@ -214,14 +219,29 @@ word                      contents
 2+S/64 ... 1+2·S/64       R2 = M² mod N, with M as defined below
 ========================= ==================================================
 
-A private key blob (not accepted in this release) continues after R2 with
-p, q, dp, dq, qinv, R2p and R2q, each of ``S/128`` words.
+A private key blob has the same header with key type 1, and continues
+after R2 with seven fields of ``S/128`` words each.
+
+========================= ==================================================
+word                      contents
+========================= ==================================================
+2+2·S/64 ...              p
+2+2·S/64+S/128 ...        q
+2+2·S/64+2·S/128 ...      dp = d mod (p-1)
+2+2·S/64+3·S/128 ...      dq = d mod (q-1)
+2+2·S/64+4·S/128 ...      qinv = q^-1 mod p
+2+2·S/64+5·S/128 ...      R2p = M_p² mod p
+2+2·S/64+6·S/128 ...      R2q = M_p² mod q
+========================= ==================================================
+
+``M_p`` is the ``M`` of the class of ``S/2`` bits (see `Channels and the
+constant M`_), the class in which the primes are used.
 
 KEY_LOAD checks the following, reading only as much of the blob as it
 needs. Any failure completes KEY_INVALID and leaves the slot EMPTY.
 
 * S is a multiple of 512 between 1,024 and MAX_BITS.
-* The key type is 0.
+* The key type is 0 or 1.
 * ``ebits`` is between 1 and 64 and bit ``ebits``-1 of e is 1, with every
   higher bit of e 0.
 * N is odd and greater than 1.
@@ -229,6 +249,18 @@ needs. Any failure completes KEY_INVALID and leaves the slot EMPTY.
 * The bank check: N is invertible modulo every left channel modulus of
   its class, and a fixed test value survives a round trip into and out of
   Montgomery form with the given R2.
+
+A private key must also pass these checks.
+
+* p and q are odd and exactly S/2 bits long (bit S/2-1 is 1).
+* p·q = N.
+* qinv, R2p are below p, and R2q is below q.
+* qinv·q ≡ 1 (mod p).
+* The bank check for p with R2p and for q with R2q, as for N, in the
+  class of S/2 bits.
+
+dp and dq are not checked. A wrong dp or dq gives a wrong signature, which
+the verify step of RSA_PRIVATE catches.
 
 Channels and the constant M
 ---------------------------
@@ -247,17 +279,20 @@ A key of size ``S`` uses class ``a``, the smallest integer with
 ``M`` is the product of left channels 0 to ``k-1``. R2 in the blob is
 ``M² mod N`` for this ``M``. The class, and so ``M``, depends on the build.
 
-====== ==================== ====================
-S      large: a, k          small: a, k
-====== ==================== ====================
-1024   1, 33                4, 33
-1536   2, 65                6, 49
-2048   2, 65                8, 65
-2560   3, 97                (not supported)
-3072   3, 97                (not supported)
-3584   4, 129               (not supported)
-4096   4, 129               (not supported)
-====== ==================== ====================
+====== ============ ============ ================ ================
+S      large: a, k  small: a, k  large, primes    small, primes
+====== ============ ============ ================ ================
+1024   1, 33        4, 33        1, 33            2, 17
+1536   2, 65        6, 49        1, 33            3, 25
+2048   2, 65        8, 65        1, 33            4, 33
+2560   3, 97        (none)       2, 65            (none)
+3072   3, 97        (none)       2, 65            (none)
+3584   4, 129       (none)       2, 65            (none)
+4096   4, 129       (none)       2, 65            (none)
+====== ============ ============ ================ ================
+
+The primes of a private key of size ``S`` use the class of ``S/2`` bits,
+given in the last two columns, and ``M_p`` is its ``M``.
 
 Contexts and banks
 ------------------
@@ -352,4 +387,6 @@ granted round-robin across contexts with work ready. Key setup has its own
 share of at least 3/8 of the lane issue cycles whenever it has work, and
 at most 3/8 when jobs also want the lanes. An RSA_PUBLIC job runs a fixed
 sequence of Montgomery products whose number depends only on ``ebits``, so
-its lane time does not depend on the bits of e or on the input.
+its lane time does not depend on the bits of e or on the input. An
+RSA_PRIVATE job runs a fixed sequence set by ``S`` and ``ebits``, so its
+lane time does not depend on dp, dq or the input either.

@@ -251,8 +251,8 @@ module sjp_seq_checker (
     for (slot_g = 0; slot_g < SLOTS; slot_g = slot_g + 1) begin : g_source
       assert property (@(posedge clk) disable iff (!rst_n)
                        accept[slot_g] |->
-                       !(prg_desc[slot_g*PRG_W+PRG_X_SRC+:2] == SRC_BANK_R2 &&
-                         prg_desc[slot_g*PRG_W+PRG_Y_SRC+:2] == SRC_BANK_R2))
+                       !(prg_desc[slot_g*PRG_W+PRG_X_SRC+:2] == SRC_BANK &&
+                         prg_desc[slot_g*PRG_W+PRG_Y_SRC+:2] == SRC_BANK))
       else $error("slot %0d program reads the R2 vector twice", slot_g);
     end
   endgenerate

@@ -225,7 +225,7 @@ module sjp_exp_job (
       y_src   = SRC_WRAM;
       case (step)
         STEP_MAP: begin
-          y_src = SRC_BANK_R2;
+          y_src = SRC_BANK;
           x_vec = VEC_INPUT;
           y_vec = VEC_INPUT;
           z_vec = r0_now;
@@ -259,6 +259,7 @@ module sjp_exp_job (
       product_desc[PRG_BANK+:BANK_W] = bank_value;
       product_desc[PRG_X_SRC+:2] = x_src;
       product_desc[PRG_Y_SRC+:2] = y_src;
+      product_desc[PRG_Y_KIND+:KIND_W] = BK_R2[KIND_W-1:0];
       product_desc[PRG_X+:VEC_W] = x_vec;
       product_desc[PRG_Y+:VEC_W] = y_vec;
       product_desc[PRG_Z+:VEC_W] = z_vec;

@@ -67,8 +67,10 @@ localparam TREE_TAG_MR = 1'b1;
 
 // program kinds and operand sources
 localparam [1:0] PRG_PRODUCT = 2'd0;
+localparam [1:0] PRG_PRODUCT2 = 2'd1;
+localparam [1:0] PRG_VERIFY = 2'd2;
 localparam [1:0] SRC_WRAM = 2'd0;
-localparam [1:0] SRC_BANK_R2 = 2'd1;
+localparam [1:0] SRC_BANK = 2'd1;
 localparam [1:0] SRC_ONE = 2'd2;
 
 /* verilator lint_on UNUSEDPARAM */

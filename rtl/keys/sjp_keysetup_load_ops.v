@@ -179,7 +179,8 @@ module sjp_keysetup_load_ops (
       lo_prg_desc[PRG_Z+:VEC_W] = VEC_LEAVE;
     end else begin
       lo_prg_desc[PRG_X_SRC+:2] = SRC_WRAM;
-      lo_prg_desc[PRG_Y_SRC+:2] = SRC_BANK_R2;
+      lo_prg_desc[PRG_Y_SRC+:2] = SRC_BANK;
+      lo_prg_desc[PRG_Y_KIND+:KIND_W] = BK_R2[KIND_W-1:0];
       lo_prg_desc[PRG_X+:VEC_W] = VEC_TEST;
       lo_prg_desc[PRG_Z+:VEC_W] = VEC_ENTER;
     end

@@ -230,12 +230,12 @@ module sjp_seq_slot (
       route_a = ROUTE_A_WRAM;
       route_a_vec = desc_x;
       if (desc_y_src == SRC_WRAM) route_b = ROUTE_B_WRAM;
-      else if (desc_y_src == SRC_BANK_R2) route_b = ROUTE_B_R2;
+      else if (desc_y_src == SRC_BANK) route_b = ROUTE_B_R2;
     end else if (desc_y_src == SRC_WRAM) begin
       route_a = ROUTE_A_WRAM;
       route_a_vec = desc_y;
-      if (desc_x_src == SRC_BANK_R2) route_b = ROUTE_B_R2;
-    end else if (desc_x_src == SRC_BANK_R2 || desc_y_src == SRC_BANK_R2) begin
+      if (desc_x_src == SRC_BANK) route_b = ROUTE_B_R2;
+    end else if (desc_x_src == SRC_BANK || desc_y_src == SRC_BANK) begin
       route_b = ROUTE_B_R2;
     end
   end

@@ -576,7 +576,7 @@ module tb_sjp_seq;
 
   function automatic wide_t operand_value(int src, int version, int bank, string what);
     if (src == SRC_ONE) return 1;
-    if (src == SRC_BANK_R2) return bank_r2[bank];
+    if (src == SRC_BANK) return bank_r2[bank];
     check(version != NoVersion && version_value.exists(version), $sformatf(
           "%s read before its writer was checked", what));
     if (version == NoVersion || !version_value.exists(version)) return '0;
@@ -853,10 +853,10 @@ module tb_sjp_seq;
 
     run_product(0, a, 3, SRC_WRAM, SRC_WRAM, 8, 8, 10);  // square
     run_product(1, a, 3, SRC_WRAM, SRC_WRAM, 8, 9, 8);  // in place
-    run_product(2, a, 3, SRC_BANK_R2, SRC_WRAM, 0, 9, 11);
-    run_product(0, a, 3, SRC_WRAM, SRC_BANK_R2, 9, 0, 12);
+    run_product(2, a, 3, SRC_BANK, SRC_WRAM, 0, 9, 11);
+    run_product(0, a, 3, SRC_WRAM, SRC_BANK, 9, 0, 12);
     run_product(1, a, 3, SRC_WRAM, SRC_ONE, 9, 0, 13);
-    run_product(2, a, 3, SRC_ONE, SRC_BANK_R2, 0, 0, 14);
+    run_product(2, a, 3, SRC_ONE, SRC_BANK, 0, 0, 14);
     run_product(0, a, 3, SRC_ONE, SRC_ONE, 0, 0, 15);
     run_product(SERVICE_SLOT, a, 3, SRC_WRAM, SRC_WRAM, 9, 11, 12);
   endtask
@@ -923,7 +923,7 @@ module tb_sjp_seq;
           9, 0
       ) == 0) ? SRC_ONE : (($urandom_range(
           9, 0
-      ) == 0) ? SRC_BANK_R2 : SRC_WRAM);
+      ) == 0) ? SRC_BANK : SRC_WRAM);
       int y_src = ($urandom_range(9, 0) == 0) ? SRC_ONE : SRC_WRAM;
       run_product(s, a, bank, x_src, y_src, $urandom_range(27, 24), $urandom_range(27, 24),
                   $urandom_range(27, 24));
