@@ -293,11 +293,13 @@ converts N and R2 into residues, computes ``N^-1`` in every left channel
 by exponentiation with the channel's inversion exponent, and forms the
 bank vectors ``C``, ``B``, ``R2`` and ``N^-1`` with elementwise products.
 It then checks the bank. Every left channel must give ``N·N^-1 = 1``, and
-the test value 3 must survive a round trip into and out of Montgomery
+the test value 2 must survive a round trip into and out of Montgomery
 form, which we test without a reverse conversion. The round trip gives
-``v = 3 + j·N`` with a small ``j``, so ``(v - 3)·N^-1`` must be the same
-small integer in every left channel. A wrong R2, or a constant formed from
-it, breaks this with overwhelming probability.
+``v = 2 + j·N`` with a small ``j``, so ``(v - 2)·N^-1`` must be the same
+small integer in every left channel. The round trip gives ``2·R2·M^-2 mod
+N``, and 2 is invertible modulo the odd N, so it passes only if R2 is
+right. (A test value sharing a factor with N, such as 3 for an N divisible
+by 3, would let a wrong R2 through.)
 
 Jobs
 ----
@@ -369,8 +371,11 @@ every vector of both lies in the same channels. A job runs these steps.
    scratch word as it reads it.
 6. ``m̄ = PRODUCT2(h, QR2; a_q, R2)`` modulo N, with ``QR2 = q·M^2 mod
    N``, is ``(a_q + h·q)·M mod N``, and ``m_out = Mont(m̄, 1)``.
-7. The verify ladder runs over e from ``m̄`` as in RSA_PUBLIC and leaves
-   Montgomery form, giving ``v``. VERIFY then checks ``v ≡ c (mod N)``.
+7. The verify ladder maps ``m_out`` again with ``Mont(m_out, R2)`` and runs
+   over e as in RSA_PUBLIC, then leaves Montgomery form, giving ``v``.
+   VERIFY then checks ``v ≡ c (mod N)``. Starting from ``m_out`` rather
+   than ``m̄`` means the vector that is written is the one that was
+   checked.
 8. If the check passes, the reverse converter reduces ``m_out`` into
    ``[0, N)`` and writes it. Otherwise the job completes VERIFY_FAIL and
    writes nothing.
@@ -383,6 +388,9 @@ the bank vectors ``N^-1`` and ``-N^-1``, makes it canonical, and passes
 when every left channel holds the same value and that value is at most
 ``k+1``. If every channel agrees, ``v - c ≡ j·N (mod M)`` and
 ``|v - c - j·N| < M``, so the check is exact.
+
+The reverse converter reduces ``h`` into ``[0, p)`` in a fixed number of
+cycles whatever the quotient, because ``h`` depends on the secret key.
 
 A job writes the scratch area only in step 5, and step 5's conversions
 always run once it has started, even when the job is aborted, so no
@@ -425,8 +433,10 @@ Key setup of a private key fetches the whole blob, checks the fields
 (``p`` and ``q`` odd and exactly ``S/2`` bits, ``qinv < p``, ``R2p < p``,
 ``R2q < q``), and runs the public-key steps three times, for N in N's
 class and for ``p`` and ``q`` in the primes' class, each with its own
-Fermat inverses, constants and bank check. It then forms the extra
-constants on the lanes.
+Fermat inverses, constants and bank check. ``p`` and ``q`` are converted
+into N's class once. The channels of the primes' class are a prefix of
+N's, at the same lanes and rows, so the same vectors also serve in the
+primes' class. Key setup then forms the extra constants on the lanes.
 
 * ``-N^-1`` with one multiply-accumulate per left channel.
 * ``p·q = N``, checked as ``(p·q)·N^-1 = 1`` in every left channel of N's

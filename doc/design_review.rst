@@ -216,3 +216,68 @@ findings.
        interval of the products of one RSA_PUBLIC job, whose two products
        per step are independent.
      - test ``top_large_perf_product_2048``
+
+Review of the private operation
+-------------------------------
+
+The plan for RSA_PRIVATE and private key setup (program kinds, bank
+groups, the scratch area and the converters' key store modes) was
+reviewed before it was built, by one reviewer who got only the
+requirements and the architecture and interface documents. The reviewer
+ran the whole private flow on a channel-level model with pseudo-residues
+and real primes, and recomputed the bounds and budgets. Cases 25 to 29 are
+its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 26 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 25
+     - The bank check's round trip used the test value 3. For an N
+       divisible by 3 a wrong R2 (``R2 + N/3``) passes, and RSA_PUBLIC then
+       returns wrong results with status OK for inputs not divisible by 3.
+       The same holds for R2p when 3 divides p.
+     - data corruption (malformed keys)
+     - The test value is 2, which is invertible modulo every odd modulus.
+     - test ``keys_*`` (a wrong R2 with N divisible by 3)
+   * - 26
+     - Key setup converted ``p`` and ``q`` only into the primes' class, but
+       ``QR2`` and the check ``p·q = N`` read them in every channel of N's
+       class.
+     - missed feature (every private key invalid)
+     - ``p`` and ``q`` are converted into N's class, whose channels include
+       the primes' class at the same lanes and rows. The reviewer also
+       asked for round-trip checks of every derived constant. We did not
+       add them, because a wrong derived constant makes every private job
+       fail its verify step and write nothing.
+     - tests ``keys_*`` (constants of private keys) and
+       ``top_*_rsa_private_sizes``
+   * - 27
+     - The verify ladder started from ``m̄``, but the written value is
+       ``Mont(m̄, 1)``, so a fault in that product or later was never
+       checked.
+     - minor
+     - The verify ladder starts from ``Mont(m_out, R2)``, so the vector
+       that is reverse-converted is the one that was checked. The reverse
+       conversion itself is not covered by the verify step.
+     - test ``top_*_verify_fail``
+   * - 28
+     - Secret residues stay in working RAM after a key is zeroized or the
+       block is reset (setup vectors of a private load, a private job's
+       ladder vectors), and after a VERIFY_FAIL.
+     - minor (no port reads these RAMs)
+     - None in this release. Listed in the README's known issues.
+     - none
+   * - 29
+     - The interface said the header lists all 258 moduli, but the rule
+       gives 294, of which the large build uses the first 258. The
+       reduction of ``h`` modulo ``p`` must take a fixed time, because its
+       quotient depends on the key.
+     - minor
+     - Both stated in the documents.
+     - test ``revconv_*`` (cycle count independent of the quotient)

@@ -272,7 +272,8 @@ every ``2^32 - c`` that is composite with all its prime factors above
 4,096, each group in increasing ``c``. Entry ``2i`` of this list is left
 channel ``i`` (``M_i``) and entry ``2i+1`` is right channel ``i``. The
 first entries are ``c`` = 5, 17, 65, 99, 107, 135 and so on. The header
-``sjp_moduli.h`` lists all 258.
+``sjp_moduli.h`` lists the first 258, which is as many as the large
+build uses.
 
 A key of size ``S`` uses class ``a``, the smallest integer with
 ``32·LANES·a >= S``. Its left base has ``k = LANES·a + 1`` channels and
