@@ -447,7 +447,7 @@ module tb_sjp_expctl;
     if (job.trace.size() != product_count(job.ebits)) return 0;
     for (int i = 0; i < job.trace.size(); i++) begin
       bit [1:0] want_y;
-      if (i == 0) want_y = SRC_BANK_R2;
+      if (i == 0) want_y = SRC_BANK;
       else if (i == job.trace.size() - 1) want_y = SRC_ONE;
       else want_y = SRC_WRAM;
       if (job.trace[i].x_src != SRC_WRAM || job.trace[i].y_src != want_y) return 0;
@@ -458,7 +458,7 @@ module tb_sjp_expctl;
 
   // read one product operand from the model
   function automatic bit operand(exp_job job, bit [1:0] source, int vec, int bank, output num_t v);
-    if (source == SRC_BANK_R2) v = bank_r2[bank];
+    if (source == SRC_BANK) v = bank_r2[bank];
     else if (source == SRC_ONE) v = 1;
     else begin
       if (vec < job.ctx * CTX_VECS || vec >= (job.ctx + 1) * CTX_VECS || !vec_valid[vec]) begin
