@@ -6,6 +6,7 @@ module sjp_seq_checker (
     job_prg_desc,
     job_prg_ready,
     job_prg_done,
+    job_prg_fail,
     svc_prg_valid,
     svc_prg_desc,
     svc_prg_ready,
@@ -46,6 +47,7 @@ module sjp_seq_checker (
   input logic [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
   input logic [JOB_SLOTS-1:0] job_prg_ready;
   input logic [JOB_SLOTS-1:0] job_prg_done;
+  input logic [JOB_SLOTS-1:0] job_prg_fail;
   input logic svc_prg_valid;
   input logic [PRG_W-1:0] svc_prg_desc;
   input logic svc_prg_ready;
@@ -79,6 +81,10 @@ module sjp_seq_checker (
   wire [SLOTS*PRG_W-1:0] prg_desc = {svc_prg_desc, job_prg_desc};
   wire [SLOTS-1:0] accept = prg_valid & prg_ready;
 
+  function automatic logic [1:0] kind_of(int s);
+    return slot_desc[s*PRG_W+PRG_KIND+:2];
+  endfunction
+
   // one operation per cycle
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({svc_op_ready, slot_grant}))
   else $error("more than one operation granted in a cycle");
@@ -96,8 +102,21 @@ module sjp_seq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) svc_op_ready |=> op[LOP_FENCE_LONG])
   else $error("raw service operation issued without the long fence kind");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (|slot_grant) |=> !op[LOP_FENCE_LONG])
-  else $error("program operation issued with the long fence kind");
+  // VERIFY fences long, because its verdict waits for the check unit
+  wire [SLOTS-1:0] slot_verify;
+  generate
+    for (genvar kind_g = 0; kind_g < SLOTS; kind_g = kind_g + 1) begin : g_kind
+      assign slot_verify[kind_g] = kind_of(kind_g) == PRG_VERIFY;
+    end
+  endgenerate
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|(slot_grant & ~slot_verify)) |=> !op[LOP_FENCE_LONG])
+  else $error("product operation issued with the long fence kind");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (|(slot_grant & slot_verify)) |=> !op[LOP_DST_WRAM] && !op[LOP_DST_TREE])
+  else $error("VERIFY operation writes a vector or feeds the tree");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    svc_fence == (fence_long_valid && fence_long_slot == SERVICE))
@@ -150,6 +169,32 @@ module sjp_seq_checker (
 
       assert property (@(posedge clk) disable iff (!rst_n) prg_done[slot_g] |-> !accept[slot_g])
       else $error("slot %0d accepted in its done cycle", slot_g);
+
+      // a VERIFY program reads two working vectors of group N
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       accept[slot_g] && prg_desc[slot_g*PRG_W+PRG_KIND+:2] == PRG_VERIFY |->
+                       prg_desc[slot_g*PRG_W+PRG_X_SRC+:2] == SRC_WRAM &&
+                       prg_desc[slot_g*PRG_W+PRG_Y_SRC+:2] == SRC_WRAM &&
+                       prg_desc[slot_g*PRG_W+PRG_MOD+:2] == MOD_N[1:0])
+      else $error("slot %0d VERIFY descriptor with other sources or group", slot_g);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       accept[slot_g] |-> prg_desc[slot_g*PRG_W+PRG_KIND+:2] != 2'd3 &&
+                       prg_desc[slot_g*PRG_W+PRG_MOD+:2] != 2'd3)
+      else $error("slot %0d descriptor with an unknown kind or group", slot_g);
+    end
+  endgenerate
+
+  // the fail bit goes with the done pulse of a VERIFY program only
+  generate
+    for (slot_g = 0; slot_g < JOB_SLOTS; slot_g = slot_g + 1) begin : g_fail
+      assert property (@(posedge clk) disable iff (!rst_n) job_prg_fail[slot_g] |-> job_prg_done[slot_g])
+      else $error("slot %0d fail bit without done", slot_g);
+
+      assert property (@(posedge clk) disable iff (!rst_n) job_prg_fail[slot_g] |-> kind_of(
+          slot_g
+      ) == PRG_VERIFY)
+      else $error("slot %0d fail bit from a product", slot_g);
     end
   endgenerate
 
@@ -184,20 +229,26 @@ module sjp_seq_checker (
     end
   end
 
+  // whether a program reads working vector v: x, y, and for PRODUCT2 x2, y2
+  function automatic bit reads_vector(logic [PRG_W-1:0] d, logic [VEC_W-1:0] v);
+    bit double = d[PRG_KIND+:2] == PRG_PRODUCT2;
+    return (d[PRG_X_SRC+:2] == SRC_WRAM && d[PRG_X+:VEC_W] == v) ||
+        (d[PRG_Y_SRC+:2] == SRC_WRAM && d[PRG_Y+:VEC_W] == v) ||
+        (double && d[PRG_X2+:VEC_W] == v) ||
+        (double && d[PRG_Y2_SRC+:2] == SRC_WRAM && d[PRG_Y2+:VEC_W] == v);
+  endfunction
+
+  // VERIFY writes no vector
   function automatic bit conflict(int young, int old);
     logic [PRG_W-1:0] y = slot_desc[young*PRG_W+:PRG_W];
     logic [PRG_W-1:0] o = slot_desc[old*PRG_W+:PRG_W];
-    bit y_reads_x = y[PRG_X_SRC+:2] == SRC_WRAM;
-    bit y_reads_y = y[PRG_Y_SRC+:2] == SRC_WRAM;
-    bit o_reads_x = o[PRG_X_SRC+:2] == SRC_WRAM;
-    bit o_reads_y = o[PRG_Y_SRC+:2] == SRC_WRAM;
+    bit y_writes = y[PRG_KIND+:2] != PRG_VERIFY;
+    bit o_writes = o[PRG_KIND+:2] != PRG_VERIFY;
     bit o_reading = !(slot_reads_issued[old] && rs_inputs_read[old]);
     bit found = 1'b0;
-    if (y_reads_x && y[PRG_X+:VEC_W] == o[PRG_Z+:VEC_W]) found = 1'b1;
-    if (y_reads_y && y[PRG_Y+:VEC_W] == o[PRG_Z+:VEC_W]) found = 1'b1;
-    if (y[PRG_Z+:VEC_W] == o[PRG_Z+:VEC_W]) found = 1'b1;
-    if (o_reading && o_reads_x && y[PRG_Z+:VEC_W] == o[PRG_X+:VEC_W]) found = 1'b1;
-    if (o_reading && o_reads_y && y[PRG_Z+:VEC_W] == o[PRG_Y+:VEC_W]) found = 1'b1;
+    if (o_writes && reads_vector(y, o[PRG_Z+:VEC_W])) found = 1'b1;
+    if (y_writes && o_writes && y[PRG_Z+:VEC_W] == o[PRG_Z+:VEC_W]) found = 1'b1;
+    if (y_writes && o_reading && reads_vector(o, y[PRG_Z+:VEC_W])) found = 1'b1;
     return found;
   endfunction
 
@@ -246,14 +297,14 @@ module sjp_seq_checker (
     end
   end
 
-  // both operands from the bank R2 vector are not supported
+  // both operands from a bank vector are not supported
   generate
     for (slot_g = 0; slot_g < SLOTS; slot_g = slot_g + 1) begin : g_source
       assert property (@(posedge clk) disable iff (!rst_n)
                        accept[slot_g] |->
                        !(prg_desc[slot_g*PRG_W+PRG_X_SRC+:2] == SRC_BANK &&
                          prg_desc[slot_g*PRG_W+PRG_Y_SRC+:2] == SRC_BANK))
-      else $error("slot %0d program reads the R2 vector twice", slot_g);
+      else $error("slot %0d program reads a bank vector as x and y", slot_g);
     end
   endgenerate
 
@@ -296,6 +347,7 @@ bind sjp_seq sjp_seq_checker #(
     .job_prg_desc(job_prg_desc),
     .job_prg_ready(job_prg_ready),
     .job_prg_done(job_prg_done),
+    .job_prg_fail(job_prg_fail),
     .svc_prg_valid(svc_prg_valid),
     .svc_prg_desc(svc_prg_desc),
     .svc_prg_ready(svc_prg_ready),
@@ -335,9 +387,16 @@ module sjp_seq_slot_checker (
     hazard_waiting,
     hazard_clear,
     slot_start,
-    op_grant
+    op_grant,
+    long_fences,
+    long_issued,
+    long_returned,
+    verify,
+    prg_done,
+    prg_fail
 );
   parameter FENCE_W = 3;
+  parameter LONG_W = 5;
 
   input logic clk;
   input logic rst_n;
@@ -351,6 +410,12 @@ module sjp_seq_slot_checker (
   input logic hazard_clear;
   input logic slot_start;
   input logic op_grant;
+  input logic [LONG_W-1:0] long_fences;
+  input logic long_issued;
+  input logic long_returned;
+  input logic verify;
+  input logic prg_done;
+  input logic prg_fail;
 
   // short-fence count
   assert property (@(posedge clk) disable iff (!rst_n) fence_returned |-> fences != '0)
@@ -376,10 +441,28 @@ module sjp_seq_slot_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !slot_busy |-> !slot_running)
   else $error("slot %0d running while idle", slot_id);
 
+  // long-fence count
+  assert property (@(posedge clk) disable iff (!rst_n) long_returned |-> long_fences != '0)
+  else $error("slot %0d long-fence count underflows", slot_id);
+
+  assert property (@(posedge clk) disable iff (!rst_n) long_issued |-> long_fences != '1)
+  else $error("slot %0d long-fence count overflows", slot_id);
+
+  // A VERIFY reports once its long fence is back, so the check unit has
+  // taken every channel.
+  assert property (@(posedge clk) disable iff (!rst_n) prg_done && verify |-> $past(
+      long_fences == '0
+  ))
+  else $error("slot %0d VERIFY done before its long fence returned", slot_id);
+
+  assert property (@(posedge clk) disable iff (!rst_n) prg_fail |-> prg_done && verify)
+  else $error("slot %0d fail bit outside the done pulse of a VERIFY", slot_id);
+
 endmodule
 
 bind sjp_seq_slot sjp_seq_slot_checker #(
-    .FENCE_W(FENCE_W)
+    .FENCE_W(FENCE_W),
+    .LONG_W (LONG_W)
 ) u_sjp_seq_slot_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -392,5 +475,92 @@ bind sjp_seq_slot sjp_seq_slot_checker #(
     .hazard_waiting(seq_state == S_HAZARD),
     .hazard_clear(hazard_clear),
     .slot_start(slot_start),
-    .op_grant(op_grant)
+    .op_grant(op_grant),
+    .long_fences(seq_long_fences),
+    .long_issued(long_issued),
+    .long_returned(long_returned),
+    .verify(seq_verify),
+    .prg_done(prg_done),
+    .prg_fail(prg_fail)
+);
+
+// Assertions of the redundant store's copy requests, bound into every instance
+// of sjp_seq_redundant.
+module sjp_seq_redundant_checker (
+    clk,
+    rst_n,
+    ks_rs_valid,
+    ks_rs_addr,
+    ks_rs_copy,
+    ks_rs_src,
+    ks_rs_ready,
+    fc_rs_valid,
+    read_request,
+    write_request,
+    copy_read_grant,
+    read_pending_copy,
+    copy_held
+);
+  parameter SLOTS = 4;
+  parameter RS_W = 10;
+
+  input logic clk;
+  input logic rst_n;
+  input logic ks_rs_valid;
+  input logic [RS_W-1:0] ks_rs_addr;
+  input logic ks_rs_copy;
+  input logic [RS_W-1:0] ks_rs_src;
+  input logic ks_rs_ready;
+  input logic fc_rs_valid;
+  input logic [SLOTS-1:0] read_request;
+  input logic [SLOTS-1:0] write_request;
+  input logic copy_read_grant;
+  input logic read_pending_copy;
+  input logic copy_held;
+
+  // a waiting copy request holds still
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ks_rs_valid && ks_rs_copy && !ks_rs_ready |=>
+                   ks_rs_valid && ks_rs_copy && $stable(
+      ks_rs_src
+  ) && $stable(
+      ks_rs_addr
+  ))
+  else $error("copy request dropped or changed while waiting");
+
+  // a copy uses the ports only in cycles that the slots leave free
+  assert property (@(posedge clk) disable iff (!rst_n) copy_read_grant |-> read_request == '0)
+  else $error("copy read taken from a slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ks_rs_valid && ks_rs_ready |-> write_request == '0 && !fc_rs_valid)
+  else $error("key setup write taken from a slot or the converter");
+
+  // the copied word is written only once it has been read
+  assert property (@(posedge clk) disable iff (!rst_n) copy_read_grant |-> ##2 read_pending_copy)
+  else $error("copy read data lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ks_rs_valid && ks_rs_copy && ks_rs_ready |-> copy_held)
+  else $error("copy written before its source word was read");
+
+endmodule
+
+bind sjp_seq_redundant sjp_seq_redundant_checker #(
+    .SLOTS(SLOTS),
+    .RS_W (RS_W)
+) u_sjp_seq_redundant_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ks_rs_valid(ks_rs_valid),
+    .ks_rs_addr(ks_rs_addr),
+    .ks_rs_copy(ks_rs_copy),
+    .ks_rs_src(ks_rs_src),
+    .ks_rs_ready(ks_rs_ready),
+    .fc_rs_valid(fc_rs_valid),
+    .read_request(read_request),
+    .write_request(write_request),
+    .copy_read_grant(copy_read_grant),
+    .read_pending_copy(read_pending_copy),
+    .copy_held(copy_state == COPY_HELD)
 );

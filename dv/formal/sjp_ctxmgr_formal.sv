@@ -31,6 +31,7 @@ module sjp_ctxmgr_formal (
     prod_desc,
     job_prg_ready,
     job_prg_done,
+    job_prg_fail,
     watch_pick
 );
   parameter LANES = 8;
@@ -91,6 +92,7 @@ module sjp_ctxmgr_formal (
   input [CONTEXTS*PRG_W-1:0] prod_desc;
   input [JOB_SLOTS-1:0] job_prg_ready;
   input [JOB_SLOTS-1:0] job_prg_done;
+  input [JOB_SLOTS-1:0] job_prg_fail;
   input watch_pick;
 
   // Reset in the first cycle only. The solver starts from the declared
@@ -152,6 +154,7 @@ module sjp_ctxmgr_formal (
   // outputs the harness does not check
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        CONTEXTS-1:0] job_abort;
+  wire [        CONTEXTS-1:0] prod_fail;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        CONTEXTS-1:0] prod_ready;
   wire [        CONTEXTS-1:0] prod_done;
@@ -215,10 +218,12 @@ module sjp_ctxmgr_formal (
       .prod_desc(prod_desc),
       .prod_ready(prod_ready),
       .prod_done(prod_done),
+      .prod_fail(prod_fail),
       .job_prg_valid(job_prg_valid),
       .job_prg_desc(job_prg_desc),
       .job_prg_ready(job_prg_ready),
-      .job_prg_done(job_prg_done)
+      .job_prg_done(job_prg_done),
+      .job_prg_fail(job_prg_fail)
   );
 
   // Handshake events

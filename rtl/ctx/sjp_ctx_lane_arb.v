@@ -3,7 +3,7 @@
 // the context granted last, so every busy context gets one product in turn
 // and a lone context can fill every slot. The slot then offers the product to
 // the sequencer and stays with its context until the product is done, and the
-// done pulse goes back to that context.
+// done pulse goes back to that context with the program's fail bit.
 module sjp_ctx_lane_arb (
     clk,
     rst_n,
@@ -11,10 +11,12 @@ module sjp_ctx_lane_arb (
     prod_desc,
     prod_ready,
     prod_done,
+    prod_fail,
     job_prg_valid,
     job_prg_desc,
     job_prg_ready,
-    job_prg_done
+    job_prg_done,
+    job_prg_fail
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -31,12 +33,14 @@ module sjp_ctx_lane_arb (
   input [CONTEXTS*PRG_W-1:0] prod_desc;
   output reg [CONTEXTS-1:0] prod_ready;
   output reg [CONTEXTS-1:0] prod_done;
+  output reg [CONTEXTS-1:0] prod_fail;
 
   // sequencer job slots
   output [JOB_SLOTS-1:0] job_prg_valid;
   output [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
   input [JOB_SLOTS-1:0] job_prg_ready;
   input [JOB_SLOTS-1:0] job_prg_done;
+  input [JOB_SLOTS-1:0] job_prg_fail;
 
   localparam SLOT_STATE_W = 2;
   localparam [SLOT_STATE_W-1:0] SLOT_IDLE = 2'd0;
@@ -48,6 +52,7 @@ module sjp_ctx_lane_arb (
   reg [JOB_SLOTS*CTX_W-1:0] slot_owner;
   reg [JOB_SLOTS*PRG_W-1:0] slot_desc;
   reg [JOB_SLOTS-1:0] slot_done_pending;
+  reg [JOB_SLOTS-1:0] slot_fail_pending;
   reg [CTX_W-1:0] last_grant;
 
   // slot views
@@ -121,6 +126,7 @@ module sjp_ctx_lane_arb (
   // Done routing, one pulse per context per cycle. When slots of one context
   // finish together the lowest goes first and the others wait a cycle each.
   reg [JOB_SLOTS-1:0] done_now;
+  reg [JOB_SLOTS-1:0] fail_now;
   reg [JOB_SLOTS-1:0] done_emit;
   integer done_s;
   integer lower_s;
@@ -128,6 +134,8 @@ module sjp_ctx_lane_arb (
 
   always @(*) begin
     done_now = slot_done_pending | (slot_busy & job_prg_done);
+    fail_now = (slot_done_pending & slot_fail_pending) |
+        (~slot_done_pending & slot_busy & job_prg_done & job_prg_fail);
     for (done_s = 0; done_s < JOB_SLOTS; done_s = done_s + 1) begin
       done_emit[done_s] = done_now[done_s];
       for (lower_s = 0; lower_s < done_s; lower_s = lower_s + 1) begin
@@ -138,10 +146,12 @@ module sjp_ctx_lane_arb (
       end
     end
     prod_done = {CONTEXTS{1'b0}};
+    prod_fail = {CONTEXTS{1'b0}};
     for (c = 0; c < CONTEXTS; c = c + 1) begin
       for (done_s = 0; done_s < JOB_SLOTS; done_s = done_s + 1) begin
         if (done_emit[done_s] && slot_owner[done_s*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
           prod_done[c] = 1'b1;
+          prod_fail[c] = fail_now[done_s];
         end
       end
     end
@@ -151,12 +161,14 @@ module sjp_ctx_lane_arb (
   reg [JOB_SLOTS*SLOT_STATE_W-1:0] slot_state_next;
   reg [JOB_SLOTS*CTX_W-1:0] slot_owner_next;
   reg [JOB_SLOTS-1:0] slot_done_pending_next;
+  reg [JOB_SLOTS-1:0] slot_fail_pending_next;
   integer s;
 
   always @(*) begin
     slot_state_next = slot_state;
     slot_owner_next = slot_owner;
     slot_done_pending_next = slot_done_pending;
+    slot_fail_pending_next = slot_fail_pending;
     for (s = 0; s < JOB_SLOTS; s = s + 1) begin
       if (slot_offer[s] && job_prg_ready[s]) begin
         slot_state_next[s*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_BUSY;
@@ -166,6 +178,7 @@ module sjp_ctx_lane_arb (
         slot_done_pending_next[s] = 1'b0;
       end else if (slot_busy[s] && done_now[s]) begin
         slot_done_pending_next[s] = 1'b1;
+        slot_fail_pending_next[s] = fail_now[s];
       end
     end
     if (grant_fire) begin
@@ -179,11 +192,13 @@ module sjp_ctx_lane_arb (
       slot_state        <= {JOB_SLOTS * SLOT_STATE_W{1'b0}};
       slot_owner        <= {JOB_SLOTS * CTX_W{1'b0}};
       slot_done_pending <= {JOB_SLOTS{1'b0}};
+      slot_fail_pending <= {JOB_SLOTS{1'b0}};
       last_grant        <= {CTX_W{1'b1}};
     end else begin
       slot_state        <= slot_state_next;
       slot_owner        <= slot_owner_next;
       slot_done_pending <= slot_done_pending_next;
+      slot_fail_pending <= slot_fail_pending_next;
       if (grant_fire) begin
         last_grant <= grant_ctx;
       end

@@ -59,10 +59,12 @@ module sjp_ctxmgr (
     prod_desc,
     prod_ready,
     prod_done,
+    prod_fail,
     job_prg_valid,
     job_prg_desc,
     job_prg_ready,
-    job_prg_done
+    job_prg_done,
+    job_prg_fail
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -142,12 +144,14 @@ module sjp_ctxmgr (
   input [CONTEXTS*PRG_W-1:0] prod_desc;
   output [CONTEXTS-1:0] prod_ready;
   output [CONTEXTS-1:0] prod_done;
+  output [CONTEXTS-1:0] prod_fail;
 
   // sequencer job slots
   output [JOB_SLOTS-1:0] job_prg_valid;
   output [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
   input [JOB_SLOTS-1:0] job_prg_ready;
   input [JOB_SLOTS-1:0] job_prg_done;
+  input [JOB_SLOTS-1:0] job_prg_fail;
 
   localparam DEPTH = 16;
   localparam INDEX_W = 4;
@@ -741,10 +745,12 @@ module sjp_ctxmgr (
       .prod_desc(prod_desc),
       .prod_ready(prod_ready),
       .prod_done(prod_done),
+      .prod_fail(prod_fail),
       .job_prg_valid(job_prg_valid),
       .job_prg_desc(job_prg_desc),
       .job_prg_ready(job_prg_ready),
-      .job_prg_done(job_prg_done)
+      .job_prg_done(job_prg_done),
+      .job_prg_fail(job_prg_fail)
   );
 
 endmodule

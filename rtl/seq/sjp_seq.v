@@ -1,5 +1,5 @@
 // Base-extension sequencer. Three job slots and one service slot each run a
-// product program, and every cycle one of them issues a lane operation. The
+// program, and every cycle one of them issues a lane operation. The
 // service slot also passes raw operations from key setup through. The service
 // slot wins a cycle while it holds credit, and otherwise a job program with a
 // short step ready goes first, the oldest of them. A program starts only when
@@ -12,6 +12,7 @@ module sjp_seq (
     job_prg_desc,
     job_prg_ready,
     job_prg_done,
+    job_prg_fail,
     svc_prg_valid,
     svc_prg_desc,
     svc_prg_ready,
@@ -30,6 +31,7 @@ module sjp_seq (
     tree_slot,
     tree_tag,
     tree_value,
+    check_fail,
     fc_rs_valid,
     fc_rs_addr,
     fc_rs_data,
@@ -37,6 +39,8 @@ module sjp_seq (
     ks_rs_valid,
     ks_rs_addr,
     ks_rs_data,
+    ks_rs_copy,
+    ks_rs_src,
     ks_rs_ready
 );
   parameter LANES = 32;
@@ -56,6 +60,7 @@ module sjp_seq (
   input [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
   output [JOB_SLOTS-1:0] job_prg_ready;
   output [JOB_SLOTS-1:0] job_prg_done;
+  output [JOB_SLOTS-1:0] job_prg_fail;
   input svc_prg_valid;
   input [PRG_W-1:0] svc_prg_desc;
   output svc_prg_ready;
@@ -75,6 +80,7 @@ module sjp_seq (
   input [1:0] tree_slot;
   input tree_tag;
   input [31:0] tree_value;
+  input [SLOTS-1:0] check_fail;
 
   input fc_rs_valid;
   input [RS_W-1:0] fc_rs_addr;
@@ -83,6 +89,8 @@ module sjp_seq (
   input ks_rs_valid;
   input [RS_W-1:0] ks_rs_addr;
   input [31:0] ks_rs_data;
+  input ks_rs_copy;
+  input [RS_W-1:0] ks_rs_src;
   output ks_rs_ready;
 
   localparam CREDIT_W = 6;
@@ -96,6 +104,11 @@ module sjp_seq (
   wire [SLOTS*PRG_W-1:0] prg_desc = {svc_prg_desc, job_prg_desc};
   wire [SLOTS-1:0] prg_ready;
   wire [SLOTS-1:0] prg_done;
+  // Key setup reads the service slot's check unit directly.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SLOTS-1:0] prg_fail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SLOTS-1:0] raw_fence_issued;
   wire [SLOTS-1:0] hazard_clear;
   wire [SLOTS-1:0] slot_busy;
   wire [SLOTS-1:0] slot_running;
@@ -129,6 +142,7 @@ module sjp_seq (
           .prg_desc(prg_desc[slot_g*PRG_W+:PRG_W]),
           .prg_ready(prg_ready[slot_g]),
           .prg_done(prg_done[slot_g]),
+          .prg_fail(prg_fail[slot_g]),
           .hazard_clear(hazard_clear[slot_g]),
           .slot_busy(slot_busy[slot_g]),
           .slot_running(slot_running[slot_g]),
@@ -141,6 +155,10 @@ module sjp_seq (
           .op_grant(slot_grant[slot_g]),
           .fence_valid(fence_valid),
           .fence_slot(fence_slot),
+          .fence_long_valid(fence_long_valid),
+          .fence_long_slot(fence_long_slot),
+          .raw_fence_issued(raw_fence_issued[slot_g]),
+          .check_fail(check_fail[slot_g]),
           .tree_valid(tree_valid),
           .tree_slot(tree_slot),
           .tree_tag(tree_tag),
@@ -154,6 +172,7 @@ module sjp_seq (
 
   assign job_prg_ready = prg_ready[JOB_SLOTS-1:0];
   assign job_prg_done  = prg_done[JOB_SLOTS-1:0];
+  assign job_prg_fail  = prg_fail[JOB_SLOTS-1:0];
   assign svc_prg_ready = prg_ready[SERVICE_SLOT];
   assign svc_prg_done  = prg_done[SERVICE_SLOT];
 
@@ -182,6 +201,8 @@ module sjp_seq (
       .ks_rs_valid(ks_rs_valid),
       .ks_rs_addr(ks_rs_addr),
       .ks_rs_data(ks_rs_data),
+      .ks_rs_copy(ks_rs_copy),
+      .ks_rs_src(ks_rs_src),
       .ks_rs_ready(ks_rs_ready)
   );
 
@@ -210,44 +231,73 @@ module sjp_seq (
     end
   end
 
+  // operand use of every slot's program
+  reg [SLOTS-1:0] uses_x;
+  reg [SLOTS-1:0] uses_y;
+  reg [SLOTS-1:0] uses_x2;
+  reg [SLOTS-1:0] uses_y2;
+  reg [SLOTS-1:0] writes_z;
+  reg [SLOTS*VEC_W-1:0] vec_x;
+  reg [SLOTS*VEC_W-1:0] vec_y;
+  reg [SLOTS*VEC_W-1:0] vec_z;
+  reg [SLOTS*VEC_W-1:0] vec_x2;
+  reg [SLOTS*VEC_W-1:0] vec_y2;
+  // Only the kind, the operand sources and the vector ids take part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [PRG_W-1:0] use_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer use_i;
+  always @(*) begin
+    for (use_i = 0; use_i < SLOTS; use_i = use_i + 1) begin
+      use_desc = slot_desc[use_i*PRG_W+:PRG_W];
+      uses_x[use_i] = (use_desc[PRG_X_SRC+:2] == SRC_WRAM);
+      uses_y[use_i] = (use_desc[PRG_Y_SRC+:2] == SRC_WRAM);
+      uses_x2[use_i] = (use_desc[PRG_KIND+:2] == PRG_PRODUCT2);
+      uses_y2[use_i] = (use_desc[PRG_KIND+:2] == PRG_PRODUCT2) &&
+          (use_desc[PRG_Y2_SRC+:2] == SRC_WRAM);
+      writes_z[use_i] = (use_desc[PRG_KIND+:2] != PRG_VERIFY);
+      vec_x[use_i*VEC_W+:VEC_W] = use_desc[PRG_X+:VEC_W];
+      vec_y[use_i*VEC_W+:VEC_W] = use_desc[PRG_Y+:VEC_W];
+      vec_z[use_i*VEC_W+:VEC_W] = use_desc[PRG_Z+:VEC_W];
+      vec_x2[use_i*VEC_W+:VEC_W] = use_desc[PRG_X2+:VEC_W];
+      vec_y2[use_i*VEC_W+:VEC_W] = use_desc[PRG_Y2+:VEC_W];
+    end
+  end
+
   // hazards against older programs
   reg [SLOTS-1:0] hazard_found;
-  // Only the operand sources and vector ids of a descriptor take part.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [PRG_W-1:0] own_desc;
-  reg [PRG_W-1:0] other_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg own_reads_x;
-  reg own_reads_y;
-  reg other_reads_x;
-  reg other_reads_y;
+  reg [VEC_W-1:0] own_z;
+  reg [VEC_W-1:0] other_z;
+  reg own_reads_other_z;
+  reg other_reads_own_z;
   reg other_reading;
   always @(*) begin
     hazard_found = {SLOTS{1'b0}};
     for (slot_i = 0; slot_i < SLOTS; slot_i = slot_i + 1) begin
-      own_desc = slot_desc[slot_i*PRG_W+:PRG_W];
-      own_reads_x = (own_desc[PRG_X_SRC+:2] == SRC_WRAM);
-      own_reads_y = (own_desc[PRG_Y_SRC+:2] == SRC_WRAM);
+      own_z = vec_z[slot_i*VEC_W+:VEC_W];
       for (other_i = 0; other_i < SLOTS; other_i = other_i + 1) begin
-        other_desc = slot_desc[other_i*PRG_W+:PRG_W];
-        other_reads_x = (other_desc[PRG_X_SRC+:2] == SRC_WRAM);
-        other_reads_y = (other_desc[PRG_Y_SRC+:2] == SRC_WRAM);
+        other_z = vec_z[other_i*VEC_W+:VEC_W];
         other_reading = !(slot_reads_issued[other_i] && rs_inputs_read[other_i]);
+        own_reads_other_z =
+            (uses_x[slot_i] && vec_x[slot_i*VEC_W+:VEC_W] == other_z) ||
+            (uses_y[slot_i] && vec_y[slot_i*VEC_W+:VEC_W] == other_z) ||
+            (uses_x2[slot_i] && vec_x2[slot_i*VEC_W+:VEC_W] == other_z) ||
+            (uses_y2[slot_i] && vec_y2[slot_i*VEC_W+:VEC_W] == other_z);
+        other_reads_own_z =
+            (uses_x[other_i] && vec_x[other_i*VEC_W+:VEC_W] == own_z) ||
+            (uses_y[other_i] && vec_y[other_i*VEC_W+:VEC_W] == own_z) ||
+            (uses_x2[other_i] && vec_x2[other_i*VEC_W+:VEC_W] == own_z) ||
+            (uses_y2[other_i] && vec_y2[other_i*VEC_W+:VEC_W] == own_z);
         if (seq_older[slot_i][other_i] && slot_running[other_i]) begin
           // read after write
-          if (own_reads_x && own_desc[PRG_X+:VEC_W] == other_desc[PRG_Z+:VEC_W])
-            hazard_found[slot_i] = 1'b1;
-          if (own_reads_y && own_desc[PRG_Y+:VEC_W] == other_desc[PRG_Z+:VEC_W])
-            hazard_found[slot_i] = 1'b1;
+          if (writes_z[other_i] && own_reads_other_z) hazard_found[slot_i] = 1'b1;
 
           // write after write
-          if (own_desc[PRG_Z+:VEC_W] == other_desc[PRG_Z+:VEC_W]) hazard_found[slot_i] = 1'b1;
+          if (writes_z[slot_i] && writes_z[other_i] && own_z == other_z)
+            hazard_found[slot_i] = 1'b1;
 
           // write after read
-          if (other_reading && other_reads_x && own_desc[PRG_Z+:VEC_W] == other_desc[PRG_X+:VEC_W])
-            hazard_found[slot_i] = 1'b1;
-          if (other_reading && other_reads_y && own_desc[PRG_Z+:VEC_W] == other_desc[PRG_Y+:VEC_W])
-            hazard_found[slot_i] = 1'b1;
+          if (writes_z[slot_i] && other_reading && other_reads_own_z) hazard_found[slot_i] = 1'b1;
         end
       end
     end
@@ -303,6 +353,7 @@ module sjp_seq (
 
   // Raw service operations always take the long fence, because key setup's
   // barriers also wait for tree, check and constant-register results.
+  assign raw_fence_issued = {svc_op_ready && svc_op[LOP_FENCE], {JOB_SLOTS{1'b0}}};
   reg [LOP_W-1:0] raw_op;
   always @(*) begin
     raw_op = svc_op;

@@ -1,11 +1,13 @@
 // Program engine of one sequencer slot.
 //
-// The engine takes one product descriptor and walks it through the steps of a
-// Montgomery product as a stream of lane operations, one candidate per cycle:
-// h, mu, the first extension (split tail, split m_r, ordinary targets), xi, the
-// second extension, and the left and right results. A step that needs the
-// results of the step before it waits for the slot's fences to return, and the
-// other slots issue in the meantime.
+// The engine takes one program descriptor and walks a product through the
+// steps of a Montgomery product as a stream of lane operations, one candidate
+// per cycle: h (with a second term for PRODUCT2), mu, the first extension
+// (split tail, split m_r, ordinary targets), xi, the second extension, and the
+// left and right results. A step that needs the results of the step before it
+// waits for the slot's fences to return, and the other slots issue in the
+// meantime. A VERIFY program instead sends two multiply-accumulates per left
+// channel to the slot's check unit and reports its verdict after a long fence.
 module sjp_seq_slot (
     clk,
     rst_n,
@@ -13,6 +15,7 @@ module sjp_seq_slot (
     prg_desc,
     prg_ready,
     prg_done,
+    prg_fail,
     hazard_clear,
     slot_busy,
     slot_running,
@@ -25,6 +28,10 @@ module sjp_seq_slot (
     op_grant,
     fence_valid,
     fence_slot,
+    fence_long_valid,
+    fence_long_slot,
+    raw_fence_issued,
+    check_fail,
     tree_valid,
     tree_slot,
     tree_tag,
@@ -52,6 +59,7 @@ module sjp_seq_slot (
   input [PRG_W-1:0] prg_desc;
   output prg_ready;
   output reg prg_done;
+  output reg prg_fail;
 
   input hazard_clear;
   output slot_busy;
@@ -67,6 +75,10 @@ module sjp_seq_slot (
 
   input fence_valid;
   input [1:0] fence_slot;
+  input fence_long_valid;
+  input [1:0] fence_long_slot;
+  input raw_fence_issued;
+  input check_fail;
   input tree_valid;
   input [1:0] tree_slot;
   input tree_tag;
@@ -78,7 +90,12 @@ module sjp_seq_slot (
 
   localparam [1:0] SLOT_ID = SLOT_INDEX;
   localparam FENCE_W = 3;
+  localparam LONG_W = 5;
   localparam INDEX_W = 8;
+  localparam BOUND_W = $clog2(K_MAX + 2);
+  localparam [31:0] B_LANES_FULL = LANES;
+  localparam [BOUND_W-1:0] B_LANES = B_LANES_FULL[BOUND_W-1:0];
+  localparam [BOUND_W-1:0] B_TWO = 2;
 
   // steps
   localparam STATE_W = 5;
@@ -99,6 +116,10 @@ module sjp_seq_slot (
   localparam [STATE_W-1:0] S_ZQ = 5'd14;
   localparam [STATE_W-1:0] S_ZT = 5'd15;
   localparam [STATE_W-1:0] S_DRAIN = 5'd16;
+  localparam [STATE_W-1:0] S_H2L = 5'd17;
+  localparam [STATE_W-1:0] S_H2R = 5'd18;
+  localparam [STATE_W-1:0] S_VA = 5'd19;
+  localparam [STATE_W-1:0] S_VB = 5'd20;
 
   // scratch vectors of this slot
   localparam SCRATCH_H = (VEC_SLOT_BASE + SLOT_INDEX * SLOT_VECS) * VEC_WORDS;
@@ -149,18 +170,22 @@ module sjp_seq_slot (
   localparam [CADDR_W-1:0] C_BANK_WORDS = C_BANK_WORDS_FULL[CADDR_W-1:0];
   localparam [31:0] C_CLASS_WORDS_FULL = 5 * ROWS;
   localparam [CADDR_W-1:0] C_CLASS_WORDS = C_CLASS_WORDS_FULL[CADDR_W-1:0];
-  localparam [31:0] C_BANK_C_FULL = BK_C * ROWS;
-  localparam [CADDR_W-1:0] C_BANK_C = C_BANK_C_FULL[CADDR_W-1:0];
-  localparam [31:0] C_BANK_B_FULL = BK_B * ROWS;
-  localparam [CADDR_W-1:0] C_BANK_B = C_BANK_B_FULL[CADDR_W-1:0];
-  localparam [31:0] C_BANK_R2_FULL = BK_R2 * ROWS;
-  localparam [CADDR_W-1:0] C_BANK_R2 = C_BANK_R2_FULL[CADDR_W-1:0];
+  localparam [31:0] C_HALF_ROWS_FULL = HALF_ROWS;
+  localparam [CADDR_W-1:0] C_HALF_ROWS = C_HALF_ROWS_FULL[CADDR_W-1:0];
+  localparam [31:0] C_GROUP_P_FULL = GROUP_P_BASE;
+  localparam [CADDR_W-1:0] C_GROUP_P = C_GROUP_P_FULL[CADDR_W-1:0];
+  localparam [31:0] C_GROUP_Q_FULL = GROUP_Q_BASE;
+  localparam [CADDR_W-1:0] C_GROUP_Q = C_GROUP_Q_FULL[CADDR_W-1:0];
   localparam [31:0] C_CLASS_A_FULL = CK_A * ROWS;
   localparam [CADDR_W-1:0] C_CLASS_A = C_CLASS_A_FULL[CADDR_W-1:0];
   localparam [31:0] C_CLASS_K1_FULL = CK_K1 * ROWS;
   localparam [CADDR_W-1:0] C_CLASS_K1 = C_CLASS_K1_FULL[CADDR_W-1:0];
   localparam [31:0] C_CLASS_E_FULL = CK_E * ROWS;
   localparam [CADDR_W-1:0] C_CLASS_E = C_CLASS_E_FULL[CADDR_W-1:0];
+  localparam [KIND_W-1:0] KIND_C = BK_C[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_B = BK_B[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_NINV = BK_NINV[KIND_W-1:0];
+  localparam [KIND_W-1:0] KIND_NNINV = BK_NNINV[KIND_W-1:0];
   localparam [31:0] LAST_LANE_FULL = LANES - 1;
   localparam [LANE_W-1:0] LAST_LANE = LAST_LANE_FULL[LANE_W-1:0];
 
@@ -168,7 +193,7 @@ module sjp_seq_slot (
   localparam [1:0] ROUTE_A_WRAM = 2'd0;
   localparam [1:0] ROUTE_A_ONE = 2'd1;
   localparam [1:0] ROUTE_B_WRAM = 2'd0;
-  localparam [1:0] ROUTE_B_R2 = 2'd1;
+  localparam [1:0] ROUTE_B_BANK = 2'd1;
   localparam [1:0] ROUTE_B_ONE = 2'd2;
 
   // tail moduli per class
@@ -192,33 +217,54 @@ module sjp_seq_slot (
   reg [ROW_W-1:0] seq_target;
   reg [CADDR_W-1:0] seq_mat_offset;
   reg [FENCE_W-1:0] seq_fences;
+  reg [LONG_W-1:0] seq_long_fences;
   reg [31:0] seq_tail_value;
   reg seq_tail_valid;
 
   // program constants
+  reg seq_double;
+  reg seq_verify;
   reg [ROW_W-1:0] seq_class;
+  reg [BOUND_W-1:0] seq_check_bound;
   reg [11:0] seq_tail_c_left;
   reg [11:0] seq_tail_c_right;
-  reg [CADDR_W-1:0] seq_bank_base;
+  reg [CADDR_W-1:0] seq_group_base;
   reg [CADDR_W-1:0] seq_class_base;
   reg [WADDR_W-1:0] seq_a_addr;
   reg [WADDR_W-1:0] seq_b_addr;
+  reg [WADDR_W-1:0] seq_a2_addr;
+  reg [WADDR_W-1:0] seq_b2_addr;
   reg [WADDR_W-1:0] seq_z_addr;
   reg [1:0] seq_route_a;
   reg [1:0] seq_route_b;
+  reg [1:0] seq_route_b2;
+
+  // bank addresses, formed in the hazard wait
+  reg [CADDR_W-1:0] seq_y_left;
+  reg [CADDR_W-1:0] seq_y_right;
+  reg [CADDR_W-1:0] seq_y2_left;
+  reg [CADDR_W-1:0] seq_y2_right;
+  reg [CADDR_W-1:0] seq_const_c;
+  reg [CADDR_W-1:0] seq_const_b;
 
   // descriptor fields
+  wire [1:0] desc_kind = prg_desc[PRG_KIND+:2];
   wire [CLASS_W-1:0] desc_class = prg_desc[PRG_CLASS+:CLASS_W];
   wire [BANK_W-1:0] desc_bank = prg_desc[PRG_BANK+:BANK_W];
+  wire [1:0] desc_mod = prg_desc[PRG_MOD+:2];
   wire [1:0] desc_x_src = prg_desc[PRG_X_SRC+:2];
   wire [1:0] desc_y_src = prg_desc[PRG_Y_SRC+:2];
+  wire [1:0] desc_y2_src = prg_desc[PRG_Y2_SRC+:2];
   wire [VEC_W-1:0] desc_x = prg_desc[PRG_X+:VEC_W];
   wire [VEC_W-1:0] desc_y = prg_desc[PRG_Y+:VEC_W];
   wire [VEC_W-1:0] desc_z = prg_desc[PRG_Z+:VEC_W];
+  wire [VEC_W-1:0] desc_x2 = prg_desc[PRG_X2+:VEC_W];
+  wire [VEC_W-1:0] desc_y2 = prg_desc[PRG_Y2+:VEC_W];
 
   // step one routing: a WRAM vector goes to A whenever there is one
   reg [1:0] route_a;
   reg [1:0] route_b;
+  reg [1:0] route_b2;
   reg [VEC_W-1:0] route_a_vec;
   reg [VEC_W-1:0] route_b_vec;
   always @(*) begin
@@ -230,24 +276,69 @@ module sjp_seq_slot (
       route_a = ROUTE_A_WRAM;
       route_a_vec = desc_x;
       if (desc_y_src == SRC_WRAM) route_b = ROUTE_B_WRAM;
-      else if (desc_y_src == SRC_BANK) route_b = ROUTE_B_R2;
+      else if (desc_y_src == SRC_BANK) route_b = ROUTE_B_BANK;
     end else if (desc_y_src == SRC_WRAM) begin
       route_a = ROUTE_A_WRAM;
       route_a_vec = desc_y;
-      if (desc_x_src == SRC_BANK) route_b = ROUTE_B_R2;
+      if (desc_x_src == SRC_BANK) route_b = ROUTE_B_BANK;
     end else if (desc_x_src == SRC_BANK || desc_y_src == SRC_BANK) begin
-      route_b = ROUTE_B_R2;
+      route_b = ROUTE_B_BANK;
     end
+
+    // x2 is always a working vector, so it takes A
+    case (desc_y2_src)
+      SRC_WRAM: route_b2 = ROUTE_B_WRAM;
+      SRC_BANK: route_b2 = ROUTE_B_BANK;
+      default:  route_b2 = ROUTE_B_ONE;
+    endcase
+  end
+
+  reg [CADDR_W-1:0] desc_group_offset;
+  always @(*) begin
+    case (desc_mod)
+      MOD_P[1:0]: desc_group_offset = C_GROUP_P;
+      MOD_Q[1:0]: desc_group_offset = C_GROUP_Q;
+      default: desc_group_offset = {CADDR_W{1'b0}};
+    endcase
   end
 
   wire [CLASS_W-1:0] class_less_one = desc_class - 1'b1;
   wire [CADDR_W-1:0] desc_bank_wide = {{(CADDR_W - BANK_W) {1'b0}}, desc_bank};
   wire [CADDR_W-1:0] desc_class_wide = {{(CADDR_W - CLASS_W) {1'b0}}, class_less_one};
-  wire [CADDR_W-1:0] desc_bank_base = C_CRAM_BANK + desc_bank_wide * C_BANK_WORDS;
+  wire [CADDR_W-1:0] desc_group_base = C_CRAM_BANK + desc_bank_wide * C_BANK_WORDS +
+      desc_group_offset;
   wire [CADDR_W-1:0] desc_class_base = C_CRAM_CLASS + desc_class_wide * C_CLASS_WORDS;
+  wire [BOUND_W-1:0] desc_check_bound = B_LANES * {{(BOUND_W - CLASS_W) {1'b0}}, desc_class} +
+      B_TWO;
   wire [WADDR_W-1:0] route_a_wide = {{(WADDR_W - VEC_W) {1'b0}}, route_a_vec};
   wire [WADDR_W-1:0] route_b_wide = {{(WADDR_W - VEC_W) {1'b0}}, route_b_vec};
+  wire [WADDR_W-1:0] desc_x2_wide = {{(WADDR_W - VEC_W) {1'b0}}, desc_x2};
+  wire [WADDR_W-1:0] desc_y2_wide = {{(WADDR_W - VEC_W) {1'b0}}, desc_y2};
   wire [WADDR_W-1:0] desc_z_wide = {{(WADDR_W - VEC_W) {1'b0}}, desc_z};
+
+  // Bank vectors of group N are ROWS high, those of p and q HALF_ROWS. A kind
+  // used in both bases keeps its right part one height above the left.
+  function [CADDR_W-1:0] kind_offset;
+    input [KIND_W-1:0] kind;
+    input full_height;
+    reg [CADDR_W-1:0] kind_wide;
+    begin
+      kind_wide   = {{(CADDR_W - KIND_W) {1'b0}}, kind};
+      kind_offset = full_height ? kind_wide * C_ROWS : kind_wide * C_HALF_ROWS;
+    end
+  endfunction
+
+  wire group_full = (slot_desc[PRG_MOD+:2] == MOD_N[1:0]);
+  wire [KIND_W-1:0] slot_y_kind = slot_desc[PRG_Y_KIND+:KIND_W];
+  wire [KIND_W-1:0] slot_y2_kind = slot_desc[PRG_Y2_KIND+:KIND_W];
+  wire [CADDR_W-1:0] y_left_offset = kind_offset(slot_y_kind, group_full);
+  wire [CADDR_W-1:0] y_right_offset = kind_offset(slot_y_kind + 1'b1, group_full);
+  wire [CADDR_W-1:0] y2_left_offset = kind_offset(slot_y2_kind, group_full);
+  wire [CADDR_W-1:0] y2_right_offset = kind_offset(slot_y2_kind + 1'b1, group_full);
+  wire [KIND_W-1:0] const_c_kind = seq_verify ? KIND_NINV : KIND_C;
+  wire [KIND_W-1:0] const_b_kind = seq_verify ? KIND_NNINV : KIND_B;
+  wire [CADDR_W-1:0] const_c_offset = kind_offset(const_c_kind, group_full);
+  wire [CADDR_W-1:0] const_b_offset = kind_offset(const_b_kind, group_full);
 
   // step progress
   wire [ROW_W-1:0] last_row = seq_class;
@@ -255,13 +346,14 @@ module sjp_seq_slot (
   wire source_is_last = (seq_src_row == last_row);
   wire target_is_last = (seq_target == last_row - 1'b1);
   wire fences_clear = (seq_fences == {FENCE_W{1'b0}});
+  wire long_fences_clear = (seq_long_fences == {LONG_W{1'b0}});
 
   // A step waits for the fences of the steps it reads. The independent half
   // of xi and of the left result is issued ahead of that wait.
   reg step_go;
   always @(*) begin
     case (seq_state)
-      S_HL, S_HR, S_XA, S_ZR: step_go = 1'b1;
+      S_HL, S_HR, S_H2L, S_H2R, S_XA, S_ZR, S_VA, S_VB: step_go = 1'b1;
       S_MU, S_E1T, S_E1M, S_E1O, S_E2T, S_E2M, S_E2O: step_go = fences_clear;
       S_XB, S_ZT: step_go = fences_clear && seq_tail_valid;
       S_ZQ: step_go = rs_q_valid;
@@ -274,12 +366,14 @@ module sjp_seq_slot (
   assign prg_ready = (seq_state == S_IDLE);
   assign slot_busy = (seq_state != S_IDLE);
   assign slot_reads_issued = (seq_state != S_IDLE) && (seq_state != S_HAZARD) &&
-      (seq_state != S_HL) && (seq_state != S_HR);
+      (seq_state != S_HL) && (seq_state != S_HR) && (seq_state != S_H2L) &&
+      (seq_state != S_H2R) && (seq_state != S_VA) && (seq_state != S_VB);
 
   // operation fields
   reg op_clear;
   reg op_last;
   reg op_fence;
+  reg op_fence_long;
   reg op_all_lanes;
   reg [1:0] op_sel_a;
   reg [1:0] op_sel_b;
@@ -288,6 +382,9 @@ module sjp_seq_slot (
   reg op_base;
   reg op_dst_wram;
   reg op_dst_tree;
+  reg op_dst_check;
+  reg op_check_same;
+  reg op_check_clear;
   reg op_tree_tag;
   reg op_bus_from_lane;
   reg [31:0] op_bus;
@@ -299,20 +396,33 @@ module sjp_seq_slot (
   reg [WADDR_W-1:0] op_wd;
   reg [CADDR_W-1:0] op_ca;
 
+  wire h_right = (seq_state == S_HR) || (seq_state == S_H2R);
+  wire h_second = (seq_state == S_H2L) || (seq_state == S_H2R);
+  wire h_closes = h_second || !seq_double;
   wire [WADDR_W-1:0] row_offset = {{(WADDR_W - ROW_W) {1'b0}}, seq_row};
   wire [CADDR_W-1:0] row_offset_c = {{(CADDR_W - ROW_W) {1'b0}}, seq_row};
   wire [WADDR_W-1:0] src_row_offset = {{(WADDR_W - ROW_W) {1'b0}}, seq_src_row};
   wire [WADDR_W-1:0] target_offset = {{(WADDR_W - ROW_W) {1'b0}}, seq_target};
   wire [CADDR_W-1:0] src_index_offset = {{(CADDR_W - INDEX_W) {1'b0}}, seq_src_index};
-  wire [WADDR_W-1:0] base_offset = (seq_state == S_HR) ? W_ROWS : {WADDR_W{1'b0}};
-  wire [CADDR_W-1:0] base_offset_c = (seq_state == S_HR) ? C_ROWS : {CADDR_W{1'b0}};
+  wire [WADDR_W-1:0] base_offset = h_right ? W_ROWS : {WADDR_W{1'b0}};
   wire [ROW_W-1:0] split_tail = seq_class - 1'b1;
   wire [CADDR_W-1:0] split_tail_offset = {{(CADDR_W - ROW_W) {1'b0}}, split_tail} * C_ROWS;
+
+  reg [CADDR_W-1:0] h_bank_addr;
+  always @(*) begin
+    case (seq_state)
+      S_HR: h_bank_addr = seq_y_right;
+      S_H2L: h_bank_addr = seq_y2_left;
+      S_H2R: h_bank_addr = seq_y2_right;
+      default: h_bank_addr = seq_y_left;
+    endcase
+  end
 
   always @(*) begin
     op_clear = 1'b1;
     op_last = 1'b1;
     op_fence = 1'b0;
+    op_fence_long = 1'b0;
     op_all_lanes = !row_is_last;
     op_sel_a = SEL_A_WRAM;
     op_sel_b = SEL_B_CRAM;
@@ -321,6 +431,9 @@ module sjp_seq_slot (
     op_base = 1'b0;
     op_dst_wram = 1'b1;
     op_dst_tree = 1'b0;
+    op_dst_check = 1'b0;
+    op_check_same = 1'b0;
+    op_check_clear = 1'b0;
     op_tree_tag = TREE_TAG_TAIL;
     op_bus_from_lane = 1'b0;
     op_bus = 32'd0;
@@ -330,23 +443,26 @@ module sjp_seq_slot (
     op_wa0 = W_H + row_offset;
     op_wa1 = W_H + row_offset;
     op_wd = W_H + row_offset;
-    op_ca = seq_bank_base + row_offset_c;
+    op_ca = seq_const_c + row_offset_c;
     case (seq_state)
-      // h = x*y in both bases
-      S_HL, S_HR: begin
-        op_base = (seq_state == S_HR);
-        op_fence = (seq_state == S_HL) && row_is_last;
+      // h = x*y in both bases, and for PRODUCT2 x2*y2 added before the reduction
+      S_HL, S_HR, S_H2L, S_H2R: begin
+        op_base = h_right;
+        op_clear = !h_second;
+        op_last = h_closes;
+        op_dst_wram = h_closes;
+        op_fence = !h_right && h_closes && row_is_last;
         op_wd = W_H + base_offset + row_offset;
-        op_wa0 = seq_a_addr + base_offset + row_offset;
-        op_wa1 = seq_b_addr + base_offset + row_offset;
-        op_ca = seq_bank_base + C_BANK_R2 + base_offset_c + row_offset_c;
-        if (seq_route_a == ROUTE_A_ONE) begin
+        op_wa0 = (h_second ? seq_a2_addr : seq_a_addr) + base_offset + row_offset;
+        op_wa1 = (h_second ? seq_b2_addr : seq_b_addr) + base_offset + row_offset;
+        op_ca = h_bank_addr + row_offset_c;
+        if (!h_second && seq_route_a == ROUTE_A_ONE) begin
           op_sel_a = SEL_A_BUS;
           op_bus   = 32'd1;
         end
-        case (seq_route_b)
+        case (h_second ? seq_route_b2 : seq_route_b)
           ROUTE_B_WRAM: op_sel_b = SEL_B_WRAM;
-          ROUTE_B_R2: op_sel_b = SEL_B_CRAM;
+          ROUTE_B_BANK: op_sel_b = SEL_B_CRAM;
           default: op_sel_b = SEL_B_ONE;
         endcase
       end
@@ -355,7 +471,7 @@ module sjp_seq_slot (
       S_MU: begin
         op_fence = row_is_last;
         op_wa0 = W_H + row_offset;
-        op_ca = seq_bank_base + C_BANK_C + row_offset_c;
+        op_ca = seq_const_c + row_offset_c;
         op_wd = W_MU + row_offset;
       end
 
@@ -418,7 +534,7 @@ module sjp_seq_slot (
           op_ca  = seq_class_base + C_CLASS_A + row_offset_c;
         end else begin
           op_wa0 = W_S + row_offset;
-          op_ca  = seq_bank_base + C_BANK_B + row_offset_c;
+          op_ca  = seq_const_b + row_offset_c;
           if (row_is_last) begin
             op_sel_a = SEL_A_BUS;
             op_bus   = seq_tail_value;
@@ -452,6 +568,28 @@ module sjp_seq_slot (
         op_wd   = seq_z_addr + W_ROWS + row_offset;
       end
 
+      // t = v*N^-1 + c*(-N^-1), left, into the check unit with k+1 as bound.
+      // Only the last operation fences, and long, because the verdict needs
+      // the check unit rather than the working RAM.
+      S_VA, S_VB: begin
+        op_clear = (seq_state == S_VA);
+        op_last = (seq_state == S_VB);
+        op_dst_wram = 1'b0;
+        op_dst_check = (seq_state == S_VB);
+        op_check_same = (seq_state == S_VB);
+        op_check_clear = (seq_state == S_VB) && (seq_row == {ROW_W{1'b0}});
+        op_fence = (seq_state == S_VB) && row_is_last;
+        op_fence_long = (seq_state == S_VB) && row_is_last;
+        op_bus = {{(32 - BOUND_W) {1'b0}}, seq_check_bound};
+        if (seq_state == S_VA) begin
+          op_wa0 = seq_a_addr + row_offset;
+          op_ca  = seq_const_c + row_offset_c;
+        end else begin
+          op_wa0 = seq_b_addr + row_offset;
+          op_ca  = seq_const_b + row_offset_c;
+        end
+      end
+
       default: begin
         op_dst_wram = 1'b0;
       end
@@ -465,6 +603,7 @@ module sjp_seq_slot (
     op_word[LOP_CLEAR] = op_clear;
     op_word[LOP_LAST] = op_last;
     op_word[LOP_FENCE] = op_fence;
+    op_word[LOP_FENCE_LONG] = op_fence_long;
     op_word[LOP_ALL_LANES] = op_all_lanes;
     op_word[LOP_SEL_A+:2] = op_sel_a;
     op_word[LOP_SEL_B+:2] = op_sel_b;
@@ -472,7 +611,10 @@ module sjp_seq_slot (
     op_word[LOP_BASE] = op_base;
     op_word[LOP_DST_WRAM] = op_dst_wram;
     op_word[LOP_DST_TREE] = op_dst_tree;
+    op_word[LOP_DST_CHECK] = op_dst_check;
     op_word[LOP_TREE_TAG] = op_tree_tag;
+    op_word[LOP_CHECK_SAME] = op_check_same;
+    op_word[LOP_CHECK_CLEAR] = op_check_clear;
     op_word[LOP_BUS_FROM_LANE] = op_bus_from_lane;
     op_word[LOP_MOD_C+:12] = op_mod_c;
     op_word[LOP_BUS+:32] = op_bus;
@@ -486,7 +628,7 @@ module sjp_seq_slot (
   end
 
   // fence count, short fences of our own slot only
-  wire fence_issued = op_grant && op_fence;
+  wire fence_issued = op_grant && op_fence && !op_fence_long;
   wire fence_returned = fence_valid && (fence_slot == SLOT_ID);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,11 +640,27 @@ module sjp_seq_slot (
     end
   end
 
+  // Long fences of the slot. The service slot also counts the raw operations
+  // of key setup, because one issued next to the accept of a program returns
+  // while that program runs.
+  wire long_issued = (op_grant && op_fence && op_fence_long) || raw_fence_issued;
+  wire long_returned = fence_long_valid && (fence_long_slot == SLOT_ID);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_long_fences <= {LONG_W{1'b0}};
+    end else if (long_issued && !long_returned) begin
+      seq_long_fences <= seq_long_fences + 1'b1;
+    end else if (!long_issued && long_returned) begin
+      seq_long_fences <= seq_long_fences - 1'b1;
+    end
+  end
+
   // The program stops counting as running in the cycle its last fence
   // returns, while the count still shows it. A younger program then leaves its
   // hazard wait in time to issue in the write cycle of our last result.
   wire last_fence_returning = fence_returned && (seq_fences == {{(FENCE_W - 1) {1'b0}}, 1'b1});
-  wire program_finished = (seq_state == S_DRAIN) && rs_z_written &&
+  wire verdict_pending = seq_verify && !long_fences_clear;
+  wire program_finished = (seq_state == S_DRAIN) && rs_z_written && !verdict_pending &&
       (fences_clear || last_fence_returning);
   assign slot_running = slot_busy && !program_finished;
 
@@ -526,28 +684,60 @@ module sjp_seq_slot (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_desc <= {PRG_W{1'b0}};
+      seq_double <= 1'b0;
+      seq_verify <= 1'b0;
       seq_class <= {ROW_W{1'b0}};
+      seq_check_bound <= {BOUND_W{1'b0}};
       seq_tail_c_left <= 12'd0;
       seq_tail_c_right <= 12'd0;
-      seq_bank_base <= {CADDR_W{1'b0}};
+      seq_group_base <= {CADDR_W{1'b0}};
       seq_class_base <= {CADDR_W{1'b0}};
       seq_a_addr <= {WADDR_W{1'b0}};
       seq_b_addr <= {WADDR_W{1'b0}};
+      seq_a2_addr <= {WADDR_W{1'b0}};
+      seq_b2_addr <= {WADDR_W{1'b0}};
       seq_z_addr <= {WADDR_W{1'b0}};
       seq_route_a <= ROUTE_A_WRAM;
       seq_route_b <= ROUTE_B_WRAM;
+      seq_route_b2 <= ROUTE_B_WRAM;
     end else if (accept) begin
       slot_desc <= prg_desc;
+      seq_double <= (desc_kind == PRG_PRODUCT2);
+      seq_verify <= (desc_kind == PRG_VERIFY);
       seq_class <= desc_class[ROW_W-1:0];
+      seq_check_bound <= desc_check_bound;
       seq_tail_c_left <= tail_c_left[desc_class];
       seq_tail_c_right <= tail_c_right[desc_class];
-      seq_bank_base <= desc_bank_base;
+      seq_group_base <= desc_group_base;
       seq_class_base <= desc_class_base;
       seq_a_addr <= route_a_wide * W_VEC_WORDS;
       seq_b_addr <= route_b_wide * W_VEC_WORDS;
+      seq_a2_addr <= desc_x2_wide * W_VEC_WORDS;
+      seq_b2_addr <= desc_y2_wide * W_VEC_WORDS;
       seq_z_addr <= desc_z_wide * W_VEC_WORDS;
       seq_route_a <= route_a;
       seq_route_b <= route_b;
+      seq_route_b2 <= route_b2;
+    end
+  end
+
+  // The bank addresses take a second stage, so that no multiply sits on the
+  // accept path. The hazard wait lasts at least one cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_y_left   <= {CADDR_W{1'b0}};
+      seq_y_right  <= {CADDR_W{1'b0}};
+      seq_y2_left  <= {CADDR_W{1'b0}};
+      seq_y2_right <= {CADDR_W{1'b0}};
+      seq_const_c  <= {CADDR_W{1'b0}};
+      seq_const_b  <= {CADDR_W{1'b0}};
+    end else if (seq_state == S_HAZARD) begin
+      seq_y_left   <= seq_group_base + y_left_offset;
+      seq_y_right  <= seq_group_base + y_right_offset;
+      seq_y2_left  <= seq_group_base + y2_left_offset;
+      seq_y2_right <= seq_group_base + y2_right_offset;
+      seq_const_c  <= seq_group_base + const_c_offset;
+      seq_const_b  <= seq_group_base + const_b_offset;
     end
   end
 
@@ -566,16 +756,20 @@ module sjp_seq_slot (
       seq_mat_offset <= {CADDR_W{1'b0}};
       slot_start <= 1'b0;
       prg_done <= 1'b0;
+      prg_fail <= 1'b0;
     end else begin
       slot_start <= 1'b0;
       prg_done   <= 1'b0;
+      prg_fail   <= 1'b0;
 
       if (row_step) begin
         if (row_is_last) begin
           seq_row <= {ROW_W{1'b0}};
           case (seq_state)
-            S_HL: seq_state <= S_HR;
-            S_HR: seq_state <= S_MU;
+            S_HL: seq_state <= seq_double ? S_H2L : S_HR;
+            S_H2L: seq_state <= S_HR;
+            S_HR: seq_state <= seq_double ? S_H2R : S_MU;
+            S_H2R: seq_state <= S_MU;
             S_MU: seq_state <= S_E1T;
             S_E1T: seq_state <= S_E1M;
             S_E1M: seq_state <= S_E1O;
@@ -585,6 +779,7 @@ module sjp_seq_slot (
             S_E2M: seq_state <= S_E2O;
             S_ZR: seq_state <= S_ZQ;
             S_ZQ: seq_state <= S_ZT;
+            S_VA: seq_state <= S_VB;
             default: seq_state <= S_DRAIN;
           endcase
         end else begin
@@ -620,13 +815,14 @@ module sjp_seq_slot (
         S_IDLE:  if (accept) seq_state <= S_HAZARD;
         S_HAZARD:
         if (hazard_clear) begin
-          seq_state  <= S_HL;
+          seq_state  <= seq_verify ? S_VA : S_HL;
           slot_start <= 1'b1;
         end
         S_DRAIN:
-        if (fences_clear && rs_z_written) begin
+        if (fences_clear && rs_z_written && !verdict_pending) begin
           seq_state <= S_IDLE;
           prg_done  <= 1'b1;
+          prg_fail  <= seq_verify && check_fail;
         end
         default: ;
       endcase

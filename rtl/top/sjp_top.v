@@ -137,12 +137,17 @@ module sjp_top #(
   wire [  PRG_W*CONTEXTS-1:0] exp_prod_desc;
   wire [        CONTEXTS-1:0] ctx_prod_ready;
   wire [        CONTEXTS-1:0] ctx_prod_done;
+  // the verdict of a VERIFY program, for the private operation
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        CONTEXTS-1:0] ctx_prod_fail;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // sequencer slots
   wire [       JOB_SLOTS-1:0] ctx_prg_valid;
   wire [ JOB_SLOTS*PRG_W-1:0] ctx_prg_desc;
   wire [       JOB_SLOTS-1:0] seq_prg_ready;
   wire [       JOB_SLOTS-1:0] seq_prg_done;
+  wire [       JOB_SLOTS-1:0] seq_prg_fail;
   wire                        ks_svc_prg_valid;
   wire [           PRG_W-1:0] ks_svc_prg_desc;
   wire                        seq_svc_prg_ready;
@@ -167,10 +172,7 @@ module sjp_top #(
   wire [                 1:0] lane_tree_slot;
   wire                        lane_tree_tag;
   wire [                31:0] lane_tree_value;
-  // job-slot check results are for the private-key verify step
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [           SLOTS-1:0] lane_check_fail;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // forward converter
   wire [                 1:0] fc_req_valid;
@@ -350,10 +352,12 @@ module sjp_top #(
       .prod_desc    (exp_prod_desc),
       .prod_ready   (ctx_prod_ready),
       .prod_done    (ctx_prod_done),
+      .prod_fail    (ctx_prod_fail),
       .job_prg_valid(ctx_prg_valid),
       .job_prg_desc (ctx_prg_desc),
       .job_prg_ready(seq_prg_ready),
-      .job_prg_done (seq_prg_done)
+      .job_prg_done (seq_prg_done),
+      .job_prg_fail (seq_prg_fail)
   );
 
   // exponentiation controller
@@ -590,6 +594,7 @@ module sjp_top #(
       .job_prg_desc    (ctx_prg_desc),
       .job_prg_ready   (seq_prg_ready),
       .job_prg_done    (seq_prg_done),
+      .job_prg_fail    (seq_prg_fail),
       .svc_prg_valid   (ks_svc_prg_valid),
       .svc_prg_desc    (ks_svc_prg_desc),
       .svc_prg_ready   (seq_svc_prg_ready),
@@ -608,6 +613,7 @@ module sjp_top #(
       .tree_slot       (lane_tree_slot),
       .tree_tag        (lane_tree_tag),
       .tree_value      (lane_tree_value),
+      .check_fail      (lane_check_fail),
       .fc_rs_valid     (fc_rs_valid),
       .fc_rs_addr      (fc_rs_addr),
       .fc_rs_data      (fc_rs_data),
@@ -615,6 +621,8 @@ module sjp_top #(
       .ks_rs_valid     (ks_rs_valid),
       .ks_rs_addr      (ks_rs_addr),
       .ks_rs_data      (ks_rs_data),
+      .ks_rs_copy      (1'b0),
+      .ks_rs_src       ({RS_W{1'b0}}),
       .ks_rs_ready     (seq_ks_rs_ready)
   );
 

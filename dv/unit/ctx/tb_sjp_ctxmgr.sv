@@ -72,10 +72,12 @@ module tb_sjp_ctxmgr;
   logic [CONTEXTS*PRG_W-1:0] prod_desc;
   wire [CONTEXTS-1:0] prod_ready;
   wire [CONTEXTS-1:0] prod_done;
+  wire [CONTEXTS-1:0] prod_fail;
   wire [JOB_SLOTS-1:0] job_prg_valid;
   wire [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
   logic [JOB_SLOTS-1:0] job_prg_ready;
   logic [JOB_SLOTS-1:0] job_prg_done;
+  logic [JOB_SLOTS-1:0] job_prg_fail;
 
   sjp_ctxmgr #(
       .LANES(LANES),
@@ -134,10 +136,12 @@ module tb_sjp_ctxmgr;
       .prod_desc(prod_desc),
       .prod_ready(prod_ready),
       .prod_done(prod_done),
+      .prod_fail(prod_fail),
       .job_prg_valid(job_prg_valid),
       .job_prg_desc(job_prg_desc),
       .job_prg_ready(job_prg_ready),
-      .job_prg_done(job_prg_done)
+      .job_prg_done(job_prg_done),
+      .job_prg_fail(job_prg_fail)
   );
 
   // Results
@@ -227,6 +231,8 @@ module tb_sjp_ctxmgr;
   int prod_count[CONTEXTS];
   int prod_expected_done[CONTEXTS];
   int prod_seen_done[CONTEXTS];
+  int prod_expected_fail[CONTEXTS];
+  int prod_seen_fail[CONTEXTS];
   int prod_serial[CONTEXTS];
 
   // Sequencer stand-in. A product carries its context in the low bits of
@@ -371,6 +377,7 @@ module tb_sjp_ctxmgr;
       prod_valid <= '0;
       job_prg_ready <= '0;
       job_prg_done <= '0;
+      job_prg_fail <= '0;
       ks_busy   = 0;
       zero_busy = 0;
       for (s = 0; s < JOB_SLOTS; s++) seq_busy[s] = 0;
@@ -380,6 +387,8 @@ module tb_sjp_ctxmgr;
         exp_outstanding[c] = 0;
         prod_expected_done[c] = 0;
         prod_seen_done[c] = 0;
+        prod_expected_fail[c] = 0;
+        prod_seen_fail[c] = 0;
         prod_serial[c] = 0;
         seq_accepted[c] = 0;
       end
@@ -510,6 +519,7 @@ module tb_sjp_ctxmgr;
 
       // sequencer job slots, which take each context's products in order
       job_prg_done <= '0;
+      job_prg_fail <= '0;
       for (s = 0; s < JOB_SLOTS; s++) begin
         if (job_prg_valid[s] && job_prg_ready[s]) begin
           int serial;
@@ -552,6 +562,11 @@ module tb_sjp_ctxmgr;
             seq_busy[s] = 0;
             job_prg_done[s] <= 1'b1;
             prod_expected_done[seq_ctx[s]]++;
+            // a random verdict, which must reach the same context
+            if ($urandom_range(1) != 0) begin
+              job_prg_fail[s] <= 1'b1;
+              prod_expected_fail[seq_ctx[s]]++;
+            end
             finishing++;
           end
         end
@@ -592,8 +607,10 @@ module tb_sjp_ctxmgr;
       // exponentiation controller, per context
       job_done <= '0;
       for (c = 0; c < CONTEXTS; c++) begin
+        if (prod_fail[c] && !prod_done[c]) error($sformatf("context %0d fail without done", c));
         if (prod_done[c]) begin
           prod_seen_done[c]++;
+          if (prod_fail[c]) prod_seen_fail[c]++;
           if (exp_outstanding[c] == 0) error($sformatf("product done on context %0d, none out", c));
           else exp_outstanding[c]--;
           if (exp_busy[c] && bank_content[exp_bank[c]] != exp_key[c])
@@ -747,6 +764,8 @@ module tb_sjp_ctxmgr;
       prod_count[c] = 0;
       prod_expected_done[c] = 0;
       prod_seen_done[c] = 0;
+      prod_expected_fail[c] = 0;
+      prod_seen_fail[c] = 0;
     end
     for (int b = 0; b < BANKS; b++) bank_content[b] = 0;
     for (int s = 0; s < JOB_SLOTS; s++) seq_busy[s] = 0;
@@ -1051,6 +1070,13 @@ module tb_sjp_ctxmgr;
               prod_seen_done[c],
               prod_expected_done[c]
               ));
+      if (prod_seen_fail[c] != prod_expected_fail[c])
+        error($sformatf(
+              "context %0d saw %0d fail bits, the sequencer gave %0d",
+              c,
+              prod_seen_fail[c],
+              prod_expected_fail[c]
+              ));
     end
     check_test("done_routing_joint_finish", e);
 
@@ -1096,6 +1122,7 @@ module tb_sjp_ctxmgr;
     for (c = 0; c < CONTEXTS; c++) begin
       if (pushed[c].size() != 0) error($sformatf("ctx %0d lost completions", c));
       if (prod_seen_done[c] != prod_expected_done[c]) error($sformatf("ctx %0d product dones", c));
+      if (prod_seen_fail[c] != prod_expected_fail[c]) error($sformatf("ctx %0d fail bits", c));
     end
     begin
       int histogram[8];

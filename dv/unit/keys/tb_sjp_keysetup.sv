@@ -239,6 +239,7 @@ module tb_sjp_keysetup;
       .job_prg_desc(job_prg_desc),
       .job_prg_ready(job_prg_ready),
       .job_prg_done(job_prg_done),
+      .job_prg_fail(),
       .svc_prg_valid(svc_prg_valid),
       .svc_prg_desc(svc_prg_desc),
       .svc_prg_ready(svc_prg_ready),
@@ -257,6 +258,7 @@ module tb_sjp_keysetup;
       .tree_slot(tree_slot),
       .tree_tag(tree_tag),
       .tree_value(tree_value),
+      .check_fail(check_fail),
       .fc_rs_valid(fc_rs_valid),
       .fc_rs_addr(fc_rs_addr),
       .fc_rs_data(fc_rs_data),
@@ -264,6 +266,8 @@ module tb_sjp_keysetup;
       .ks_rs_valid(ks_rs_valid),
       .ks_rs_addr(ks_rs_addr),
       .ks_rs_data(ks_rs_data),
+      .ks_rs_copy(1'b0),
+      .ks_rs_src({RS_W{1'b0}}),
       .ks_rs_ready(ks_rs_ready)
   );
 

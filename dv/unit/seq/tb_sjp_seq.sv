@@ -29,6 +29,7 @@ module tb_sjp_seq;
   logic [JOB_SLOTS*PRG_W-1:0] job_prg_desc = '0;
   wire [JOB_SLOTS-1:0] job_prg_ready;
   wire [JOB_SLOTS-1:0] job_prg_done;
+  wire [JOB_SLOTS-1:0] job_prg_fail;
   logic svc_prg_valid = 1'b0;
   logic [PRG_W-1:0] svc_prg_desc = '0;
   wire svc_prg_ready;
@@ -55,6 +56,8 @@ module tb_sjp_seq;
   logic ks_rs_valid = 1'b0;
   logic [RS_W-1:0] ks_rs_addr = '0;
   logic [31:0] ks_rs_data = '0;
+  logic ks_rs_copy = 1'b0;
+  logic [RS_W-1:0] ks_rs_src = '0;
   wire ks_rs_ready;
   wire [LANES-1:0] fc_wr_ready;
   wire rc_rd_ready;
@@ -72,6 +75,7 @@ module tb_sjp_seq;
       .job_prg_desc(job_prg_desc),
       .job_prg_ready(job_prg_ready),
       .job_prg_done(job_prg_done),
+      .job_prg_fail(job_prg_fail),
       .svc_prg_valid(svc_prg_valid),
       .svc_prg_desc(svc_prg_desc),
       .svc_prg_ready(svc_prg_ready),
@@ -90,6 +94,7 @@ module tb_sjp_seq;
       .tree_slot(tree_slot),
       .tree_tag(tree_tag),
       .tree_value(tree_value),
+      .check_fail(check_fail),
       .fc_rs_valid(fc_rs_valid),
       .fc_rs_addr(fc_rs_addr),
       .fc_rs_data(fc_rs_data),
@@ -97,6 +102,8 @@ module tb_sjp_seq;
       .ks_rs_valid(ks_rs_valid),
       .ks_rs_addr(ks_rs_addr),
       .ks_rs_data(ks_rs_data),
+      .ks_rs_copy(ks_rs_copy),
+      .ks_rs_src(ks_rs_src),
       .ks_rs_ready(ks_rs_ready)
   );
 
@@ -361,8 +368,27 @@ module tb_sjp_seq;
 
   // vectors and keys known to the testbench
   wide_t bank_n[BANKS];
-  wide_t bank_r2[BANKS];
-  int bank_class[BANKS];
+  wide_t group_modulus[BANKS][3];
+  int group_class[BANKS][3];
+  wide_t bank_value[int];
+
+  function automatic int bank_key(int bank, int group, int kind);
+    return (bank * 3 + group) * 16 + kind;
+  endfunction
+
+  function automatic int group_base(int group);
+    if (group == MOD_P) return GROUP_P_BASE;
+    if (group == MOD_Q) return GROUP_Q_BASE;
+    return GROUP_N_BASE;
+  endfunction
+
+  function automatic int group_height(int group);
+    return (group == MOD_N) ? ROWS : HALF_ROWS;
+  endfunction
+
+  function automatic int bank_scalar(int bank, int group, int kind);
+    return RS_BANK_BASE + bank * BANK_SCALARS + BS_GROUP * group + kind / 2;
+  endfunction
 
   function automatic void rs_write(int address, bit [31:0] data);
     dut_seq.u_redundant.u_store.g_model.ram_array[address] = data;
@@ -378,8 +404,10 @@ module tb_sjp_seq;
     return 32'(residue);
   endfunction
 
-  // writes every channel of a vector of class a; unused tail rows get noise
-  task automatic load_vector(int vec, wide_t value, int a);
+  // Writes every channel of a vector of class a, and unused tail rows get
+  // noise. With odd_tail the left tail channel holds tail_value instead.
+  task automatic load_vector(int vec, wide_t value, int a, bit odd_tail = 1'b0,
+                             wide_t tail_value = '0);
     for (int base = 0; base < 2; base++) begin
       for (int r = 0; r <= a; r++) begin
         for (int l = 0; l < LANES; l++) begin
@@ -387,7 +415,8 @@ module tb_sjp_seq;
           bit [31:0] word = $urandom;
           if (channel <= LANES * a) begin
             longint m = base ? right_modulus(channel) : left_modulus(channel);
-            word = pseudo(wide_mod(value, m), m);
+            bit tail = odd_tail && base == 0 && channel == LANES * a;
+            word = pseudo(wide_mod(tail ? tail_value : value, m), m);
           end
           poke(l, 1'b0, vec * VEC_WORDS + base * ROWS + r, word);
         end
@@ -395,12 +424,14 @@ module tb_sjp_seq;
     end
     flush_backdoor();
     rs_write(vec, value[31:0]);
-    set_vector(vec, value);
+    set_vector(vec, value, a);
+    if (odd_tail) set_tail(vec, tail_value);
   endtask
 
-  // bank constants C, B and an R2 vector for modulus n
-  task automatic load_bank(int bank, wide_t n, int a, wide_t r2);
-    int base_address = CRAM_BANK + bank * BANK_WORDS;
+  // bank constants C and B of modulus n in one group of a bank
+  task automatic load_group(int bank, int group, wide_t n, int a);
+    int base_address = CRAM_BANK + bank * BANK_WORDS + group_base(group);
+    int height = group_height(group);
     for (int r = 0; r <= a; r++) begin
       for (int l = 0; l < LANES; l++) begin
         int channel = l + LANES * r;
@@ -410,19 +441,58 @@ module tb_sjp_seq;
           longint ninv = mod_inverse(wide_mod(n, m), m);
           longint c = mulmod(ninv, longint'(class_word(a, CK_NEG_D, channel)), m);
           longint b = mulmod(wide_mod(n, mp), longint'(class_word(a, CK_DP, channel)), mp);
-          poke(l, 1'b1, base_address + BK_C * ROWS + r, 32'(c));
-          poke(l, 1'b1, base_address + BK_B * ROWS + r, 32'(b));
-          poke(l, 1'b1, base_address + BK_R2 * ROWS + r, pseudo(wide_mod(r2, m), m));
-          poke(l, 1'b1, base_address + BK_R2 * ROWS + ROWS + r, pseudo(wide_mod(r2, mp), mp));
+          poke(l, 1'b1, base_address + BK_C * height + r, 32'(c));
+          poke(l, 1'b1, base_address + BK_B * height + r, 32'(b));
         end
       end
     end
     flush_backdoor();
-    rs_write(RS_BANK_BASE + bank * BANK_SCALARS + BS_N, n[31:0]);
-    rs_write(RS_BANK_BASE + bank * BANK_SCALARS + BS_R2, r2[31:0]);
-    bank_n[bank] = n;
-    bank_r2[bank] = r2;
-    bank_class[bank] = a;
+    rs_write(bank_scalar(bank, group, 0), n[31:0]);
+    group_modulus[bank][group] = n;
+    group_class[bank][group]   = a;
+    if (group == MOD_N) bank_n[bank] = n;
+  endtask
+
+  // a bank vector in both bases, left at its kind and right one height above
+  task automatic load_bank_vector(int bank, int group, int kind, wide_t value, int a);
+    int base_address = CRAM_BANK + bank * BANK_WORDS + group_base(group);
+    int height = group_height(group);
+    for (int r = 0; r <= a; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        int channel = l + LANES * r;
+        if (channel <= LANES * a) begin
+          longint m = left_modulus(channel);
+          longint mp = right_modulus(channel);
+          poke(l, 1'b1, base_address + kind * height + r, pseudo(wide_mod(value, m), m));
+          poke(l, 1'b1, base_address + (kind + 1) * height + r, pseudo(wide_mod(value, mp), mp));
+        end
+      end
+    end
+    flush_backdoor();
+    rs_write(bank_scalar(bank, group, kind), value[31:0]);
+    bank_value[bank_key(bank, group, kind)] = value;
+  endtask
+
+  // N^-1 and -N^-1 of group N, left only
+  task automatic load_inverses(int bank, int a);
+    int base_address = CRAM_BANK + bank * BANK_WORDS + GROUP_N_BASE;
+    for (int r = 0; r <= a; r++) begin
+      for (int l = 0; l < LANES; l++) begin
+        int channel = l + LANES * r;
+        if (channel <= LANES * a) begin
+          longint m = left_modulus(channel);
+          longint ninv = mod_inverse(wide_mod(bank_n[bank], m), m);
+          poke(l, 1'b1, base_address + BK_NINV * ROWS + r, pseudo(ninv, m));
+          poke(l, 1'b1, base_address + BK_NNINV * ROWS + r, pseudo((m - ninv) % m, m));
+        end
+      end
+    end
+    flush_backdoor();
+  endtask
+
+  task automatic load_bank(int bank, wide_t n, int a, wide_t r2);
+    load_group(bank, MOD_N, n, a);
+    load_bank_vector(bank, MOD_N, BK_R2, r2, a);
   endtask
 
   // random modulus of class a; top gives 2^S - 1 at the top size
@@ -457,16 +527,26 @@ module tb_sjp_seq;
   // programs
   typedef struct {
     int slot;
+    int kind;
     int a;
     int bank;
+    int group;
     int x_src;
     int y_src;
+    int y_kind;
+    int y2_src;
+    int y2_kind;
     int x;
     int y;
     int z;
+    int x2;
+    int y2;
     int id;
     int x_version;
     int y_version;
+    int x2_version;
+    int y2_version;
+    int z_version;
   } program_t;
 
   // The hazard rules make programs take effect in the order the slots accept
@@ -475,12 +555,21 @@ module tb_sjp_seq;
   localparam int NoVersion = -1;
   int vector_version[NVEC];
   wide_t version_value[int];
+  int version_class[int];
   int next_version = 0;
 
-  function automatic void set_vector(int vec, wide_t value);
+  function automatic void set_vector(int vec, wide_t value, int a);
+    version_class[next_version] = a;
     vector_version[vec] = next_version;
     version_value[next_version] = value;
     next_version++;
+  endfunction
+
+  // left tail channel of a version that was loaded with a different value
+  wide_t version_tail[int];
+
+  function automatic void set_tail(int vec, wide_t value);
+    version_tail[vector_version[vec]] = value;
   endfunction
 
   function automatic wide_t vector_now(int vec);
@@ -502,14 +591,20 @@ module tb_sjp_seq;
 
   function automatic bit [PRG_W-1:0] descriptor(program_t p);
     bit [PRG_W-1:0] d = '0;
-    d[PRG_KIND+:2] = PRG_PRODUCT;
+    d[PRG_KIND+:2] = 2'(p.kind);
     d[PRG_CLASS+:CLASS_W] = CLASS_W'(p.a);
     d[PRG_BANK+:BANK_W] = BANK_W'(p.bank);
+    d[PRG_MOD+:2] = 2'(p.group);
     d[PRG_X_SRC+:2] = 2'(p.x_src);
     d[PRG_Y_SRC+:2] = 2'(p.y_src);
+    d[PRG_Y_KIND+:KIND_W] = KIND_W'(p.y_kind);
+    d[PRG_Y2_SRC+:2] = 2'(p.y2_src);
+    d[PRG_Y2_KIND+:KIND_W] = KIND_W'(p.y2_kind);
     d[PRG_X+:VEC_W] = VEC_W'(p.x);
     d[PRG_Y+:VEC_W] = VEC_W'(p.y);
     d[PRG_Z+:VEC_W] = VEC_W'(p.z);
+    d[PRG_X2+:VEC_W] = VEC_W'(p.x2);
+    d[PRG_Y2+:VEC_W] = VEC_W'(p.y2);
     return d;
   endfunction
 
@@ -522,10 +617,17 @@ module tb_sjp_seq;
         automatic bit ready = (s == SERVICE_SLOT) ? svc_prg_ready : job_prg_ready[s];
         if (valid && ready) begin
           automatic program_t p = offered[s];
+          automatic bit double = (p.kind == PRG_PRODUCT2);
           p.id = next_version++;
           p.x_version = (p.x_src == SRC_WRAM) ? vector_version[p.x] : NoVersion;
           p.y_version = (p.y_src == SRC_WRAM) ? vector_version[p.y] : NoVersion;
-          vector_version[p.z] = p.id;
+          p.x2_version = double ? vector_version[p.x2] : NoVersion;
+          p.y2_version = (double && p.y2_src == SRC_WRAM) ? vector_version[p.y2] : NoVersion;
+          p.z_version = vector_version[p.z];
+          if (p.kind != PRG_VERIFY) begin
+            vector_version[p.z] = p.id;
+            version_class[p.id] = p.a;
+          end
           running[s] = p;
           issue_count[s] = 0;
           first_issue_cycle[s] = -1;
@@ -574,60 +676,136 @@ module tb_sjp_seq;
     end
   end
 
-  function automatic wide_t operand_value(int src, int version, int bank, string what);
+  function automatic wide_t operand_value(int src, int version, int bank, int group, int kind,
+                                          string what);
     if (src == SRC_ONE) return 1;
-    if (src == SRC_BANK) return bank_r2[bank];
+    if (src == SRC_BANK) begin
+      check(bank_value.exists(bank_key(bank, group, kind)), $sformatf(
+            "%s: bank %0d group %0d kind %0d not loaded", what, bank, group, kind));
+      return bank_value[bank_key(bank, group, kind)];
+    end
     check(version != NoVersion && version_value.exists(version), $sformatf(
           "%s read before its writer was checked", what));
     if (version == NoVersion || !version_value.exists(version)) return '0;
     return version_value[version];
   endfunction
 
-  // completion check of slot s
-  task automatic finish(int s);
-    program_t p = running[s];
+  // left residue of a version, with its odd tail channel if it has one
+  function automatic longint left_residue(int version, wide_t value, int channel, int a);
+    longint m = left_modulus(channel);
+    if (channel == LANES * a && version_tail.exists(version))
+      return wide_mod(version_tail[version], m);
+    return wide_mod(value, m);
+  endfunction
+
+  // Verdict of VERIFY: t = (v - c) N^-1 in every left channel must be one
+  // value, and at most k + 1.
+  function automatic bit verify_fails(program_t p, wide_t v, wide_t c);
     int k = LANES * p.a + 1;
-    wide_t n = bank_n[p.bank];
-    wide_t z = 0;
-    bit right_ok = 1'b1;
-    bit range_ok = 1'b1;
-    wide_t x_value;
-    wide_t y_value;
-    wide_t lhs;
-    wide_t rhs;
-    bit [31:0] z_r;
-    done_cycle[s] = cycle;
-    last_latency[s] = cycle - start_cycle[s];
-    read_vector[s] = p.z;
+    longint first = 0;
+    bit fails = 1'b0;
+    for (int i = 0; i < k; i++) begin
+      longint m = left_modulus(i);
+      longint ninv = mod_inverse(wide_mod(bank_n[p.bank], m), m);
+      longint difference = (left_residue(
+          p.x_version, v, i, p.a
+      ) - left_residue(
+          p.y_version, c, i, p.a
+      ) + m) % m;
+      longint t = mulmod(difference, ninv, m);
+      if (i == 0) first = t;
+      else if (t != first) fails = 1'b1;
+    end
+    if (first > k + 1) fails = 1'b1;
+    return fails;
+  endfunction
+
+  // reads vector vec of slot s's window and rebuilds its value from the left
+  // residues; right_ok tells whether the right residues agree
+  task automatic read_back(int s, int vec, int a, output wide_t z, output bit right_ok);
+    int k = LANES * a + 1;
+    read_vector[s] = vec;
     read_go[s] = 1'b1;
     @(negedge clk);
     #1;
     read_go[s] = 1'b0;
-
-    // left residues by CRT
+    z = 0;
+    right_ok = 1'b1;
     for (int i = 0; i < k; i++) begin
       longint m = left_modulus(i);
       longint residue = longint'(read_window[s][i%LANES][i/LANES]) % m;
-      longint coefficient = mulmod(residue, class_quotient_inverse[p.a][i], m);
-      z = z + wide_mul_small(class_quotient[p.a][i], coefficient);
-      if (z >= class_m[p.a]) z = z - class_m[p.a];
+      longint coefficient = mulmod(residue, class_quotient_inverse[a][i], m);
+      z = z + wide_mul_small(class_quotient[a][i], coefficient);
+      if (z >= class_m[a]) z = z - class_m[a];
     end
     for (int j = 0; j < k; j++) begin
       longint m = right_modulus(j);
       longint residue = longint'(read_window[s][j%LANES][ROWS+j/LANES]) % m;
       if (residue != wide_mod(z, m)) right_ok = 1'b0;
     end
+  endtask
+
+  // The vector that a VERIFY names as z keeps a value we know, unless a later
+  // program owns it or it holds another class.
+  function automatic bit z_still_known(program_t p);
+    if (vector_version[p.z] != p.z_version || !version_value.exists(p.z_version)) return 1'b0;
+    if (version_tail.exists(p.z_version)) return 1'b0;
+    return version_class[p.z_version] == p.a;
+  endfunction
+
+  int verify_passes = 0;
+  int verify_failures = 0;
+
+  // completion check of slot s
+  task automatic finish(int s, bit fail);
+    program_t p = running[s];
+    int k = LANES * p.a + 1;
+    wide_t n = group_modulus[p.bank][p.group];
+    wide_t z;
+    bit right_ok;
+    wide_t x_value;
+    wide_t y_value;
+    wide_t lhs;
+    wide_t rhs;
+    bit [31:0] z_r;
+    string what = $sformatf("slot %0d class %0d group %0d", s, p.a, p.group);
+    done_cycle[s]   = cycle;
+    last_latency[s] = cycle - start_cycle[s];
+    read_back(s, p.z, p.a, z, right_ok);
     z_r = rs_read(p.z);
-    x_value = operand_value(p.x_src, p.x_version, p.bank, $sformatf("slot %0d x", s));
-    y_value = operand_value(p.y_src, p.y_version, p.bank, $sformatf("slot %0d y", s));
-    range_ok = (z < wide_mul_small(n, k + 2));
-    lhs = mulmod_n(z, class_m[p.a], n);
+    x_value = operand_value(p.x_src, p.x_version, p.bank, p.group, p.y_kind, {what, " x"});
+    y_value = operand_value(p.y_src, p.y_version, p.bank, p.group, p.y_kind, {what, " y"});
+
+    if (p.kind == PRG_VERIFY) begin
+      bit expected = verify_fails(p, x_value, y_value);
+      check(fail == expected, $sformatf(
+            "%s: VERIFY reported fail %0d, expected %0d", what, fail, expected));
+      if (expected) verify_failures++;
+      else verify_passes++;
+      // the vector named as z is untouched, unless a later program owns it
+      if (z_still_known(p)) begin
+        wide_t old = version_value[p.z_version];
+        check(z == old && right_ok, $sformatf("%s: VERIFY changed vector %0d", what, p.z));
+        check(z_r == old[31:0], $sformatf("%s: VERIFY changed redundant word %0d", what, p.z));
+      end
+      return;
+    end
+
+    check(!fail, $sformatf("%s: product reported a failed check", what));
     rhs = mulmod_n(x_value, y_value, n);
-    check(lhs == rhs, $sformatf("slot %0d class %0d: z*M != x*y mod N", s, p.a));
-    check(range_ok, $sformatf("slot %0d class %0d: z not below (k+2)N", s, p.a));
-    check(right_ok, $sformatf("slot %0d class %0d: right residues disagree", s, p.a));
-    check(z_r == z[31:0], $sformatf(
-          "slot %0d class %0d: redundant word %h, expected %h", s, p.a, z_r, z[31:0]));
+    if (p.kind == PRG_PRODUCT2) begin
+      wide_t x2_value = operand_value(SRC_WRAM, p.x2_version, p.bank, p.group, 0, {what, " x2"});
+      wide_t y2_value = operand_value(
+          p.y2_src, p.y2_version, p.bank, p.group, p.y2_kind, {what, " y2"}
+      );
+      rhs = rhs + mulmod_n(x2_value, y2_value, n);
+      if (rhs >= n) rhs = rhs - n;
+    end
+    lhs = mulmod_n(z, class_m[p.a], n);
+    check(lhs == rhs, $sformatf("%s: z*M != x*y (+ x2*y2) mod N", what));
+    check(z < wide_mul_small(n, k + 2), $sformatf("%s: z not below (k+2)N", what));
+    check(right_ok, $sformatf("%s: right residues disagree", what));
+    check(z_r == z[31:0], $sformatf("%s: redundant word %h, expected %h", what, z_r, z[31:0]));
     version_value[p.id] = z;
   endtask
 
@@ -636,11 +814,13 @@ module tb_sjp_seq;
   always @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
       automatic bit done = (s == SERVICE_SLOT) ? svc_prg_done : job_prg_done[s];
+      automatic bit fail = (s == SERVICE_SLOT) ? 1'b0 : job_prg_fail[s];
       if (done) begin
         automatic int slot = s;
+        automatic bit slot_fail = fail;
         fork
           begin
-            finish(slot);
+            finish(slot, slot_fail);
             slot_finished[slot] = 1'b1;
           end
         join_none
@@ -662,23 +842,61 @@ module tb_sjp_seq;
                                        int z);
     program_t p;
     p.slot = s;
+    p.kind = PRG_PRODUCT;
     p.a = a;
     p.bank = bank;
+    p.group = MOD_N;
     p.x_src = x_src;
     p.y_src = y_src;
+    p.y_kind = BK_R2;
+    p.y2_src = SRC_WRAM;
+    p.y2_kind = 0;
     p.x = x;
     p.y = y;
     p.z = z;
+    p.x2 = 0;
+    p.y2 = 0;
     p.id = NoVersion;
     p.x_version = NoVersion;
     p.y_version = NoVersion;
+    p.x2_version = NoVersion;
+    p.y2_version = NoVersion;
+    p.z_version = NoVersion;
     return p;
   endfunction
 
-  // one product, built and checked
+  // the same program in another group, with its bank operand of kind y_kind
+  function automatic program_t in_group(program_t p, int group, int y_kind);
+    p.group  = group;
+    p.y_kind = y_kind;
+    return p;
+  endfunction
+
+  // adds the second term x2*y2 of a PRODUCT2; a bank y2 names its kind
+  function automatic program_t plus(program_t p, int x2, int y2_src, int y2_kind, int y2);
+    p.kind = PRG_PRODUCT2;
+    p.x2 = x2;
+    p.y2_src = y2_src;
+    p.y2_kind = y2_kind;
+    p.y2 = y2;
+    return p;
+  endfunction
+
+  function automatic program_t verify_program(int s, int a, int bank, int v, int c, int z);
+    program_t p = product(s, a, bank, SRC_WRAM, SRC_WRAM, v, c, z);
+    p.kind   = PRG_VERIFY;
+    p.y_kind = 0;
+    return p;
+  endfunction
+
+  // one program, built and checked
+  task automatic run_program(program_t p);
+    submit(p);
+    wait_done(p.slot);
+  endtask
+
   task automatic run_product(int s, int a, int bank, int x_src, int y_src, int x, int y, int z);
-    submit(product(s, a, bank, x_src, y_src, x, y, z));
-    wait_done(s);
+    run_program(product(s, a, bank, x_src, y_src, x, y, z));
   endtask
 
   // Streams share the job slots as the context manager does: a free slot
@@ -738,12 +956,20 @@ module tb_sjp_seq;
     end
   endtask
 
-  // check unit and lane array errors
+  // A check unit flags a failure only under a running VERIFY, and the service
+  // slot's unit, which this testbench never uses, stays clear.
+  logic [SLOTS-1:0] check_fail_before = '0;
   always @(posedge clk) begin
-    if (rst_n && check_fail != '0) begin
-      $display("FAIL %0t: check_fail %b", $time, check_fail);
-      failed++;
+    if (rst_n) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (check_fail[s] && !check_fail_before[s] &&
+            !(dut_seq.slot_busy[s] && running[s].kind == PRG_VERIFY)) begin
+          $display("FAIL %0t: check_fail %b outside a VERIFY", $time, check_fail);
+          failed++;
+        end
+      end
     end
+    check_fail_before <= rst_n ? check_fail : '0;
   end
 
   // lane utilization windows
@@ -800,7 +1026,12 @@ module tb_sjp_seq;
 
   // tests
   task automatic fresh_operands(int a, int bank, int first_vec, int count);
-    wide_t bound = wide_mul_small(bank_n[bank], LANES * a + 3);
+    fresh_group_operands(a, bank, MOD_N, first_vec, count);
+  endtask
+
+  // working vectors below (k+2) times the modulus of one group
+  task automatic fresh_group_operands(int a, int bank, int group, int first_vec, int count);
+    wide_t bound = wide_mul_small(group_modulus[bank][group], LANES * a + 3);
     for (int v = 0; v < count; v++) load_vector(first_vec + v, random_below(bound), a);
   endtask
 
@@ -925,8 +1156,34 @@ module tb_sjp_seq;
           9, 0
       ) == 0) ? SRC_BANK : SRC_WRAM);
       int y_src = ($urandom_range(9, 0) == 0) ? SRC_ONE : SRC_WRAM;
-      run_product(s, a, bank, x_src, y_src, $urandom_range(27, 24), $urandom_range(27, 24),
-                  $urandom_range(27, 24));
+      int kind = $urandom_range(7, 0);
+      program_t p = product(
+          s,
+          a,
+          bank,
+          x_src,
+          y_src,
+          $urandom_range(
+              27, 24
+          ),
+          $urandom_range(
+              27, 24
+          ),
+          $urandom_range(
+              27, 24)
+      );
+      // a quarter PRODUCT2, and VERIFY now and then in the job slots
+      if (kind < 2) begin
+        p.kind = PRG_PRODUCT2;
+        p.x2 = $urandom_range(27, 24);
+        p.y2 = $urandom_range(27, 24);
+        p.y2_src = ($urandom_range(3, 0) == 0) ? SRC_BANK : SRC_WRAM;
+        p.y2_kind = BK_R2;
+      end else if (kind == 2 && s != SERVICE_SLOT) begin
+        p = verify_program(s, a, bank, $urandom_range(27, 24), $urandom_range(27, 24),
+                           $urandom_range(27, 24));
+      end
+      run_program(p);
       repeat ($urandom_range(3, 0)) @(negedge clk);
     end
   endtask
@@ -940,6 +1197,7 @@ module tb_sjp_seq;
     int waits = hazard_wait_cycles;
     for (int a = 1; a <= CLASSES; a++) begin
       new_key(1, a, 1'b0);
+      load_inverses(1, a);
       fresh_operands(a, 1, 24, 4);
       fork
         random_programs(0, a, 1, 8);
@@ -950,6 +1208,278 @@ module tb_sjp_seq;
     end
     $display("random programs: %0d cycles of hazard waits", hazard_wait_cycles - waits);
     check(hazard_wait_cycles > waits, "random programs met no hazard");
+  endtask
+
+  // PRODUCT2 and bank operands in the three groups, at every class each group
+  // can have. The p and q vectors sit at half height.
+  task automatic test_product2();
+    int bank = 1;
+    for (int group = MOD_N; group <= MOD_Q; group++) begin
+      int top_class = (group == MOD_N) ? CLASSES : CLASSES / 2;
+      for (int a = 1; a <= top_class; a++) begin
+        int k = LANES * a + 1;
+        int s = (a + group) % JOB_SLOTS;
+        int kinds[$];
+        int single_issues;
+        int last_kind;
+        wide_t n = random_modulus(a, a == top_class);
+        program_t p;
+        if (group == MOD_N) kinds = '{BK_R2, BK_QR2};
+        else if (group == MOD_P) kinds = '{BK_R2, BK_X, BK_QINV, BK_QNM};
+        else kinds = '{BK_R2, BK_X};
+        last_kind = kinds[kinds.size()-1];
+        load_group(bank, group, n, a);
+        foreach (kinds[i]) load_bank_vector(bank, group, kinds[i], random_below(n), a);
+        fresh_group_operands(a, bank, group, 32, 4);
+
+        // a product of the group reads its bank vectors by kind
+        foreach (kinds[i]) begin
+          run_program(in_group(
+                      product(s, a, bank, SRC_WRAM, SRC_BANK, 32 + i % 4, 0, 36), group, kinds[i]));
+        end
+        single_issues = issue_count[s];
+
+        // both terms from the bank, as in the entry into Montgomery form
+        p = in_group(product(s, a, bank, SRC_WRAM, SRC_BANK, 32, 0, 37), group, kinds[0]);
+        run_program(plus(p, 33, SRC_BANK, last_kind, 0));
+        check(issue_count[s] == single_issues + 2 * (a + 1), $sformatf(
+              "group %0d class %0d: PRODUCT2 took %0d issues, a product %0d",
+              group,
+              a,
+              issue_count[s],
+              single_issues
+              ));
+
+        // working vectors only, then x = 1 with y2 from the bank, and y = y2 = 1
+        p = in_group(product((s + 1) % JOB_SLOTS, a, bank, SRC_WRAM, SRC_WRAM, 34, 35, 38), group,
+                     0);
+        run_program(plus(p, 32, SRC_WRAM, 0, 33));
+        p = in_group(product(SERVICE_SLOT, a, bank, SRC_ONE, SRC_WRAM, 0, 37, 39), group, 0);
+        run_program(plus(p, 38, SRC_BANK, kinds[1], 0));
+        p = in_group(product((s + 2) % JOB_SLOTS, a, bank, SRC_ONE, SRC_BANK, 0, 0, 40), group,
+                     kinds[1]);
+        run_program(plus(p, 39, SRC_ONE, 0, 0));
+
+        // an x2 near 2(k+1) times the modulus, as a_q is for p
+        load_vector(41, random_below(wide_mul_small(n, 2 * k + 2)), a);
+        p = in_group(product(s, a, bank, SRC_WRAM, SRC_BANK, 40, 0, 42), group, last_kind);
+        run_program(plus(p, 41, SRC_WRAM, 0, 36));
+      end
+    end
+  endtask
+
+  // VERIFY passes for v = c + j N with j = 0, 1, k and k + 1, and fails for
+  // v = c + 1, for j = k + 2, and when only the tail channel is off
+  task automatic test_verify();
+    int bank = 2;
+    for (int a = 1; a <= CLASSES; a++) begin
+      int k = LANES * a + 1;
+      int s = a % JOB_SLOTS;
+      int passes = verify_passes;
+      int failures = verify_failures;
+      wide_t n;
+      wide_t c;
+      new_key(bank, a, a == CLASSES);
+      load_inverses(bank, a);
+      n = bank_n[bank];
+      c = random_below(n);
+      load_vector(32, c, a);
+      load_vector(33, c, a);
+      load_vector(34, c + n, a);
+      load_vector(35, c + wide_mul_small(n, k), a);
+      load_vector(36, c + wide_mul_small(n, k + 1), a);
+      load_vector(37, c + 1, a);
+      load_vector(38, c + wide_mul_small(n, k + 2), a);
+      load_vector(39, c + n, a, 1'b1, c + wide_mul_small(n, 2));
+      load_vector(40, random_below(n), a);
+      for (int v = 33; v <= 39; v++) begin
+        run_program(verify_program(s, a, bank, v, 32, 40));
+        if (v == 33)
+          $display(
+              "class %0d: VERIFY latency %0d cycles, %0d issues", a, last_latency[s], issue_count[s]
+          );
+        check(issue_count[s] == 2 * (a + 1), $sformatf(
+              "class %0d: VERIFY took %0d issues", a, issue_count[s]));
+        s = (s + 1) % JOB_SLOTS;
+      end
+      check(verify_passes - passes == 4 && verify_failures - failures == 3, $sformatf(
+            "class %0d: %0d VERIFY passed, %0d failed",
+            a,
+            verify_passes - passes,
+            verify_failures - failures
+            ));
+
+      // the three check units at once, next to a product in the service slot
+      fork
+        run_program(verify_program(0, a, bank, 37, 32, 40));
+        run_program(verify_program(1, a, bank, 35, 32, 40));
+        run_program(verify_program(2, a, bank, 39, 32, 40));
+        run_product(SERVICE_SLOT, a, bank, SRC_WRAM, SRC_WRAM, 33, 34, 41);
+      join
+    end
+  endtask
+
+  // key setup's copy of a redundant word, alone and under the slots' traffic
+  task automatic rs_copy(int destination, int source);
+    int waited = 0;
+    @(negedge clk);
+    ks_rs_valid = 1'b1;
+    ks_rs_copy  = 1'b1;
+    ks_rs_addr  = RS_W'(destination);
+    ks_rs_src   = RS_W'(source);
+    ks_rs_data  = $urandom;
+    forever begin
+      @(posedge clk);
+      if (ks_rs_ready) break;
+      waited++;
+      if (waited > DoneLimit) $fatal(1, "copy never taken");
+    end
+    @(negedge clk);
+    ks_rs_valid = 1'b0;
+    ks_rs_copy  = 1'b0;
+  endtask
+
+  task automatic test_copy();
+    int a = 1;
+    int bank = 5;
+    int first = RS_BANK_BASE + bank * BANK_SCALARS + BS_Q;
+    new_key(bank, a, 1'b0);
+    fresh_operands(a, bank, 16, 4);
+
+    // alone, and the result of a product into a bank scalar
+    for (int i = 0; i < 4; i++) rs_write(first + i, 32'hdead_0000 + i);
+    rs_copy(first, 16);
+    rs_copy(first + 1, RS_BANK_BASE + bank * BANK_SCALARS + BS_N);
+    run_product(0, a, bank, SRC_WRAM, SRC_WRAM, 16, 17, 20);
+    rs_copy(first + 2, 20);
+    @(negedge clk);
+    check(rs_read(first) == vector_now(16) [31:0], "copy of a vector word");
+    check(rs_read(first + 1) == bank_n[bank][31:0], "copy of a bank scalar");
+    check(rs_read(first + 2) == vector_now(20) [31:0], "copy of a product's redundant word");
+    check(rs_read(first + 3) == 32'hdead_0003, "copy wrote a neighbour");
+    check(rs_read(16) == vector_now(16) [31:0], "copy changed its source");
+
+    // Copies and converter writes while all four slots run products. Every
+    // product checks its own redundant word.
+    for (int i = 0; i < 6; i++) rs_write(first + i, 32'd0);
+    fork
+      run_product(0, a, bank, SRC_WRAM, SRC_WRAM, 16, 17, 21);
+      run_product(1, a, bank, SRC_WRAM, SRC_BANK, 18, 0, 22);
+      run_program(plus(product(2, a, bank, SRC_WRAM, SRC_WRAM, 17, 18, 23), 19, SRC_WRAM, 0, 16));
+      run_product(SERVICE_SLOT, a, bank, SRC_ONE, SRC_WRAM, 0, 19, 24);
+      for (int i = 0; i < 24; i++) begin
+        rs_copy(first + i % 6, 16 + i % 4);
+        repeat ($urandom_range(2, 0)) @(negedge clk);
+      end
+      for (int i = 0; i < 12; i++) begin
+        rs_port_write(1'b0, 28 + i % 4, 32'h5eed_0000 + i);
+        repeat ($urandom_range(6, 0)) @(negedge clk);
+      end
+    join
+    @(negedge clk);
+    for (int i = 0; i < 6; i++)
+      check(rs_read(first + i) == vector_now(16 + (18 + i) % 4) [31:0], $sformatf(
+            "copy %0d under traffic", i));
+    check(rs_read(31) == 32'h5eed_000b, "converter write under copies lost");
+    for (int v = 28; v < 32; v++) vector_version[v] = NoVersion;
+  endtask
+
+  // hazards through x2 and y2, and around VERIFY
+  task automatic test_hazards2();
+    int a = 1;
+    int bank = 6;
+    int waits;
+    new_key(bank, a, 1'b0);
+    load_inverses(bank, a);
+    load_bank_vector(bank, MOD_N, BK_QR2, random_below(bank_n[bank]), a);
+    fresh_operands(a, bank, 0, 4);
+
+    // a PRODUCT2 result read by the next product
+    fork
+      run_program(plus(product(0, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 5), 2, SRC_BANK, BK_QR2, 0));
+      begin
+        @(negedge clk);
+        run_product(1, a, bank, SRC_WRAM, SRC_WRAM, 5, 3, 6);
+      end
+    join
+    check_follows(1, 0, "PRODUCT2 result read");
+
+    // x2 and y2 read the result of an older product
+    fork
+      run_product(2, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 7);
+      begin
+        @(negedge clk);
+        run_program(plus(product(0, a, bank, SRC_WRAM, SRC_WRAM, 2, 3, 8), 7, SRC_WRAM, 0, 1));
+      end
+    join
+    check_follows(0, 2, "x2 read after write");
+    fork
+      run_product(1, a, bank, SRC_WRAM, SRC_WRAM, 0, 2, 9);
+      begin
+        @(negedge clk);
+        run_program(plus(product(2, a, bank, SRC_WRAM, SRC_WRAM, 3, 3, 10), 0, SRC_WRAM, 0, 9));
+      end
+    join
+    check_follows(2, 1, "y2 read after write");
+
+    // write after read on x2 and on y2: the younger starts once the older has
+    // read them, long before the older ends
+    fork
+      run_program(plus(product(0, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 11), 2, SRC_WRAM, 0, 3));
+      begin
+        @(negedge clk);
+        run_product(1, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 2);
+      end
+      begin
+        repeat (2) @(negedge clk);
+        run_product(2, a, bank, SRC_WRAM, SRC_WRAM, 1, 1, 3);
+      end
+    join
+    check(first_issue_cycle[1] < last_issue_cycle[0], "write after read on x2 waited to the end");
+    check(first_issue_cycle[2] < last_issue_cycle[0], "write after read on y2 waited to the end");
+
+    // write after write between a PRODUCT2 and a product
+    fork
+      run_program(plus(product(0, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 12), 2, SRC_WRAM, 0, 3));
+      begin
+        @(negedge clk);
+        run_product(1, a, bank, SRC_WRAM, SRC_WRAM, 2, 3, 12);
+      end
+    join
+    check_after(1, 0, "write after write");
+
+    // VERIFY reads the result of an older product
+    load_vector(13, random_below(bank_n[bank]), a);
+    fork
+      run_product(2, a, bank, SRC_WRAM, SRC_ONE, 13, 0, 14);
+      begin
+        @(negedge clk);
+        run_program(verify_program(0, a, bank, 14, 13, 15));
+      end
+    join
+    check_follows(0, 2, "VERIFY read after write");
+
+    // A younger product overwrites what VERIFY reads once it has read it,
+    // and VERIFY's z names a vector that VERIFY never writes.
+    waits = hazard_wait_cycles;
+    fork
+      run_program(verify_program(1, a, bank, 14, 13, 4));
+      begin
+        @(negedge clk);
+        run_product(2, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 4);
+      end
+    join
+    check(hazard_wait_cycles == waits, "product waited for the z of a VERIFY");
+    fork
+      run_program(verify_program(0, a, bank, 14, 13, 15));
+      begin
+        @(negedge clk);
+        run_product(1, a, bank, SRC_WRAM, SRC_WRAM, 0, 1, 13);
+      end
+    join
+    check(first_issue_cycle[1] > last_issue_cycle[0],
+          "write after read on VERIFY's c issued before VERIFY read it");
+    check(first_issue_cycle[1] < done_cycle[0], "write after read on VERIFY's c waited to the end");
   endtask
 
   // reset in mid-traffic, then products submitted in the first cycle after it
@@ -1278,6 +1808,10 @@ module tb_sjp_seq;
     test_sources();
     test_interleaved();
     test_hazards();
+    test_product2();
+    test_verify();
+    test_copy();
+    test_hazards2();
     test_random();
     test_raw_service();
     test_service_overtake();
