@@ -53,10 +53,11 @@ synth-unit:
 	$(if $(TOP),,$(error synth-unit needs TOP=<module>))
 	bash syn/synth.sh $(TOP) $(or $(SIZE),large) $(BUILD)/syn
 
-# mutants: every row of dv/mutants.tsv on its own copy under build/mutants, against its test
+# mutants: every row of dv/mutants.tsv on its own copy, against its test. Unchanged
+# objects are taken from the models of make test when they are there.
 .PHONY: mutants
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --reuse $(BUILD)/obj --jobs $(JOBS)
 
 # formal: SymbiYosys on the context manager at CONTEXTS=2, LANES=8, MAX_BITS=2048.
 # Every task must end PASS. One that fails or stays undecided fails the target,

@@ -6,10 +6,17 @@ source, takes each unit's share of the count and appends one row per line,
 with the first operator of OPERATORS that applies to it. Rows already in the
 table are kept and their lines are not drawn again.
 
-run: applies every row to its own copy of rtl/ and dv/ under
-build/mutants/<id>/, builds the row's test as scripts/run_tests.sh does and
-runs it. A failing test or a fired cycle watchdog is a kill. A build error or
-a wall-clock time-out is never a kill.
+run: applies every row to its own copy of one snapshot of rtl/ and dv/, builds
+the row's test as scripts/run_tests.sh does and runs it. A test that reports a
+failure, an assertion or its own cycle watchdog kills the row. A build error,
+a crash or the wall-clock limit never does. A survivor listed as equivalent
+must pass its harness in dv/formal/sjp_mutant_equiv.sv, and at most two rows
+are waived. The target fails on any survivor, time-out, error or lost line.
+
+A row's line is found by its old text, with the line number as a hint. When
+the text occurs several times and none is at the hint, git history decides,
+and failing that the row counts as gone. Text that left its file is reported
+and never mutated elsewhere (locate --relocate updates the table).
 
 A line is eligible when it is an assignment (assign, a net declared with a
 value, a blocking or nonblocking assignment), an if or case condition, or a
@@ -25,7 +32,10 @@ one from it is a counter, so it is control as well. Every other line is datapath
 """
 
 import argparse
+import difflib
 import hashlib
+import heapq
+import itertools
 import os
 import re
 import shutil
@@ -38,7 +48,8 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
-COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver",
+           "result"]
 HEADER = ("# Deliberate test bugs: every row is a one-line fault that scripts/mutants.py applies "
           "to a copy of rtl/ under build/mutants/, never to the product.")
 
@@ -380,11 +391,11 @@ def mutate(original):
 
 # Table
 
-def read_table():
+def read_table(path=TABLE):
     rows = []
-    if not os.path.exists(TABLE):
+    if not os.path.exists(path):
         return rows
-    with open(TABLE) as handle:
+    with open(path) as handle:
         for text in handle:
             text = text.rstrip("\n")
             if not text or text.startswith("#") or text.startswith("id\t"):
@@ -395,9 +406,9 @@ def read_table():
     return rows
 
 
-def write_rows(rows, append):
-    new_file = not os.path.exists(TABLE)
-    with open(TABLE, "a" if append else "w") as handle:
+def write_rows(rows, append, path=TABLE):
+    new_file = not os.path.exists(path)
+    with open(path, "a" if append else "w") as handle:
         if new_file or not append:
             handle.write(HEADER + "\n")
             handle.write("\t".join(COLUMNS) + "\n")
@@ -431,14 +442,15 @@ def shares(sizes, total, minimum):
 
 
 def draw(args):
-    existing = read_table()
+    existing = read_table(args.table)
     taken = {(row["file"], row["old"].strip()) for row in existing}
     next_id = 1 + max([int(row["id"]) for row in existing] or [0])
     source = os.path.join(tempfile.mkdtemp(), "random_source.bin")
     random_source(source, args.seed)
 
+    units = [entry for entry in UNITS if not args.unit or entry[0] == args.unit]
     pools = {}
-    for unit, folder, pattern, _test in UNITS:
+    for unit, folder, pattern, _test in units:
         pool = {"control": [], "datapath": []}
         for name in sorted(os.listdir(os.path.join(ROOT, folder))):
             if not re.match(pattern, name):
@@ -455,13 +467,15 @@ def draw(args):
     # split each share in half, odd shares alternating so the totals match
     rows = []
     spare_to_control = True
-    for unit, folder, pattern, test in UNITS:
+    for unit, folder, pattern, test in units:
         count = share[unit]
         control = count // 2
         if count % 2:
             control += 1 if spare_to_control else 0
             spare_to_control = not spare_to_control
         want = {"control": control, "datapath": count - control}
+        if args.kind:
+            want = {args.kind: count, "datapath" if args.kind == "control" else "control": 0}
         for kind in ("control", "datapath"):
             other = "datapath" if kind == "control" else "control"
             if want[kind] > len(pools[unit][kind]):
@@ -476,225 +490,557 @@ def draw(args):
                 rows.append({
                     "id": str(next_id), "unit": unit, "class": kind, "file": path, "line": number,
                     "operator": operator, "old": original.strip(), "new": new.strip(),
-                    "test": test or TOP_TESTS[path], "waiver": ""})
+                    "test": test or TOP_TESTS[path], "waiver": "", "result": ""})
                 next_id += 1
-    write_rows(rows, append=bool(existing))
+    write_rows(rows, append=bool(existing), path=args.table)
     for unit in sizes:
         print(f"{unit}: {sizes[unit]} eligible lines, {share[unit]} drawn")
-    print(f"{len(rows)} rows added to {os.path.relpath(TABLE, ROOT)}")
+    print(f"{len(rows)} rows added to {os.path.relpath(args.table, ROOT)}")
 
 
 # Run
 
-def test_entry(test):
+RESULTS = ("KILLED", "EQUIVALENT", "WAIVED", "SURVIVED", "TIMEOUT", "NO-BUILD", "LINE-GONE",
+           "ERROR")
+# Verilator and the C++ compiler each get this long for one model
+BUILD_LIMIT = 1800
+PROOF_LIMIT = 600
+MAX_WAIVERS = 2
+FAILURE = re.compile(r"\bFAIL|TIMEOUT|%Error|%Fatal|Assertion failed|\b[1-9][0-9]* failed")
+PROOF_FILE = "dv/formal/sjp_mutant_equiv.sv"
+
+
+def test_entry(test, tree=ROOT):
     """Returns (top, parameters, sources, run arguments, Verilator flags) for a test."""
     name, *extra = test.split()
     if name == "top_large":
         top, params, sources, runargs, vflags = TOP_TEST
         return top, params, sources, " ".join([runargs] + extra), vflags
-    with open(os.path.join(ROOT, "dv", "tests.list")) as handle:
+    with open(os.path.join(tree, "dv", "tests.list")) as handle:
         for text in handle:
             fields = [field.strip() for field in text.split("|")]
             if fields[0] == name:
                 return fields[1], fields[2], fields[3], " ".join([fields[4]] + extra), fields[5]
-    raise SystemExit(f"unknown test {test}")
+    return None
 
 
-def copy_tree(target):
-    if os.path.exists(target):
-        shutil.rmtree(target)
-    os.makedirs(target)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(os.path.join(ROOT, folder), os.path.join(target, folder))
+def claim(row):
+    """Returns ("equivalent" | "waived" | "", reason) from the waiver column."""
+    text = row["waiver"].strip()
+    for kind in ("equivalent", "waived"):
+        if text.startswith(kind + ":"):
+            return kind, text[len(kind) + 1:].strip()
+    return ("", "") if not text else ("unknown", text)
 
 
-def verilate(source, objdir, test, log):
-    top, params, sources, _runargs, vflags = test_entry(test)
-    command = (f"verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style "
-               f"--x-assign unique --x-initial unique -F rtl/sjp.f {vflags} {params} {sources} "
-               f"dv/checkers/*.sv --top-module {top} -Mdir {objdir}")
-    with open(log, "w") as out:
-        return subprocess.run(command, shell=True, cwd=source, stdout=out,
-                              stderr=subprocess.STDOUT).returncode == 0
+# Finding a row's line
+
+def git(*arguments):
+    result = subprocess.run(["git", "-C", ROOT] + list(arguments), capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
 
 
-def make(objdir, top, log, jobs):
-    command = ["make", "-C", objdir, "-f", f"V{top}.mk", "-j", str(jobs), "OPT_FAST=-O1",
-               "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", f"V{top}"]
-    with open(log, "a") as out:
-        return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode == 0
+def line_from_history(row, lines):
+    """Follows the row's line from the newest commit in which the old text sits at the table's
+    line number to the given file, or returns None."""
+    hint = int(row["line"])
+    log = git("log", "--format=%H", "-n", "100", "--", row["file"])
+    for commit in (log or "").split():
+        text = git("show", f"{commit}:{row['file']}")
+        if text is None:
+            continue
+        then = text.split("\n")
+        if hint > len(then) or then[hint - 1].strip() != row["old"]:
+            continue
+        matcher = difflib.SequenceMatcher(None, then, lines, autojunk=False)
+        for tag, start, end, to, _to_end in matcher.get_opcodes():
+            if tag == "equal" and start <= hint - 1 < end:
+                return to + hint - 1 - start + 1
+        return None
+    return None
+
+
+def locate(row, tree):
+    """Returns (line or None, note) for a row in the tree. A line of None means the row
+    cannot run, and the note says why."""
+    path = os.path.join(tree, row["file"])
+    hint = int(row["line"])
+    hits = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if hint in hits:
+        return hint, ""
+    if len(hits) == 1:
+        return hits[0], f"moved from line {hint} to {hits[0]}"
+    if hits:
+        mapped = line_from_history(row, lines)
+        places = ", ".join(str(hit) for hit in hits)
+        if mapped in hits:
+            return mapped, f"moved from line {hint} to {mapped}, found by the file's history " \
+                           f"among lines {places}"
+        return None, f"old text at lines {places}, none at {hint}, and the history does not " \
+                     f"tell which"
+
+    # a split file or a line moved to another file is reported, never mutated
+    elsewhere = []
+    for folder, _dirs, names in os.walk(os.path.join(tree, "rtl")):
+        for name in sorted(names):
+            other = os.path.join(folder, name)
+            if not name.endswith(".v") or other == path:
+                continue
+            with open(other) as handle:
+                for number, text in enumerate(handle, 1):
+                    if text.strip() == row["old"]:
+                        elsewhere.append(f"{os.path.relpath(other, tree)}:{number}")
+    state = "file gone" if not os.path.exists(path) else "old text gone"
+    if elsewhere:
+        return None, f"{state}, the text is now in {', '.join(elsewhere)}"
+    return None, state
+
+
+def apply_row(row, line, source):
+    path = os.path.join(source, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    text = lines[line - 1]
+    lines[line - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+
+# Building and running
+
+class Cores:
+    """Hands out cores by priority, then in the order they were asked for, so that builds
+    and runs together never use more than the limit."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.waiting = []
+        self.tickets = itertools.count()
+        self.condition = threading.Condition()
+
+    def take(self, count, priority):
+        count = min(count, self.count)
+        with self.condition:
+            key = (priority, next(self.tickets))
+            heapq.heappush(self.waiting, key)
+            self.condition.wait_for(lambda: self.waiting[0] == key and self.free >= count)
+            heapq.heappop(self.waiting)
+            self.free -= count
+            self.condition.notify_all()
+        return count
+
+    def give(self, count):
+        with self.condition:
+            self.free += count
+            self.condition.notify_all()
+
+
+def command(arguments, cwd, log, limit, append=False):
+    """Runs a command into a log and returns its exit code, or None after the time limit."""
+    with open(log, "a" if append else "w") as out:
+        try:
+            return subprocess.run(arguments, shell=isinstance(arguments, str), cwd=cwd,
+                                  stdout=out, stderr=subprocess.STDOUT, timeout=limit).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def first_line(log, pattern):
+    with open(log, errors="replace") as handle:
+        for text in handle:
+            if re.search(pattern, text):
+                return text.strip()[:150]
+    return ""
+
+
+def verilate(source, objdir, entry, log):
+    top, params, sources, _runargs, vflags = entry
+    return command(f"verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint "
+                   f"-Wno-style --x-assign unique --x-initial unique -F rtl/sjp.f {vflags} "
+                   f"{params} {sources} dv/checkers/*.sv --top-module {top} -Mdir {objdir}",
+                   source, log, BUILD_LIMIT)
+
+
+def compile_model(objdir, top, log, jobs):
+    return command(["make", "-C", objdir, "-f", f"V{top}.mk", "-j", str(jobs), "OPT_FAST=-O1",
+                    "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", f"V{top}"], None, log, BUILD_LIMIT,
+                   append=True)
+
+
+def same_file(first, second):
+    with open(first, "rb") as a, open(second, "rb") as b:
+        one, other = a.read(), b.read()
+    if first.endswith(".mk"):
+        # the folder of the sources differs between builds and nothing is compiled from it
+        one, other = (re.sub(rb"VM_USER_DIR = \\\n(  \S+ \\\n)*", b"", text)
+                      for text in (one, other))
+    return one == other
 
 
 def reuse_objects(base, objdir):
     """Takes every object of the baseline build whose generated sources are unchanged,
-    so that make only compiles what the mutant changed."""
+    so that make only compiles what the mutant changed. Returns the number of generated
+    files that differ from the baseline."""
+    generated = (".cpp", ".h", ".mk")
+    changed = 0
+    for name in os.listdir(objdir):
+        if name.endswith(generated) and not (os.path.isfile(os.path.join(base, name)) and
+                                             same_file(os.path.join(base, name),
+                                                       os.path.join(objdir, name))):
+            changed += 1
+    now = time.time()
     for name in os.listdir(base):
         here = os.path.join(objdir, name)
         there = os.path.join(base, name)
         if not os.path.isfile(there):
             continue
         if os.path.exists(here):
-            with open(here, "rb") as a, open(there, "rb") as b:
-                if a.read() == b.read():
-                    stat = os.stat(there)
-                    os.utime(here, ns=(stat.st_atime_ns, stat.st_mtime_ns))
-        elif not name.endswith((".cpp", ".h", ".mk", ".dat")):
+            # The mutant may have been generated before the baseline was compiled, so a
+            # changed file is dated now to be newer than every copied object.
+            if same_file(here, there):
+                stat = os.stat(there)
+                os.utime(here, ns=(stat.st_atime_ns, stat.st_mtime_ns))
+            else:
+                os.utime(here, (now, now))
+        elif not name.endswith(generated + (".dat",)):
             shutil.copy2(there, here)
+    return changed
 
 
-def simulate(source, objdir, test, log, limit):
-    top, _params, _sources, runargs, _vflags = test_entry(test)
-    # exec, so that a time-out stops the model itself and not only the shell
-    command = f"exec stdbuf -oL {objdir}/V{top} +verilator+rand+reset+2 {runargs}"
+def best_donor(folders, top, objdir):
+    """Returns the finished build of the same top in one of the folders (the models of make
+    test or of the last run) that shares the most generated files with objdir, or None."""
+    mine = {name for name in os.listdir(objdir) if name.endswith((".cpp", ".h", ".mk"))}
+    best, best_count = None, 0
+    candidates = [os.path.join(folder, name) for folder in folders if os.path.isdir(folder)
+                  for name in sorted(os.listdir(folder)) if name.startswith(top + "-")]
+    for donor in candidates:
+        if not os.path.isfile(os.path.join(donor, f"V{top}")):
+            continue
+        count = sum(1 for file in mine if os.path.isfile(os.path.join(donor, file)) and
+                    same_file(os.path.join(donor, file), os.path.join(objdir, file)))
+        if count > best_count:
+            best, best_count = donor, count
+    return best
+
+
+def simulate(source, objdir, entry, log, limit):
+    """Returns (verdict, seconds, detail), the verdict being pass, fail, timeout or error."""
+    top, _params, _sources, runargs, _vflags = entry
     started = time.time()
-    with open(log, "w") as out:
-        try:
-            code = subprocess.run(command, shell=True, cwd=source, stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=limit).returncode
-        except subprocess.TimeoutExpired:
-            # a failure the testbench reported before the limit still counts
-            return ("fail" if first_failure(log) else "timeout"), time.time() - started
-    with open(log, errors="replace") as handle:
+    # exec, so that the time limit stops the model and not only the shell
+    code = command(f"exec stdbuf -oL {objdir}/V{top} +verilator+rand+reset+2 {runargs}", source,
+                   log, limit)
+    seconds = time.time() - started
+    failure = first_line(log, FAILURE)
+    if code is None:
+        return "timeout", seconds, f"over the {limit:.0f} s limit" + (
+            f", after {failure}" if failure else "")
+    if code < 0:
+        return "error", seconds, f"model stopped by signal {-code}"
+    if code == 0 and first_line(log, r"^[0-9]+ passed, 0 failed"):
+        return "pass", seconds, ""
+    if failure:
+        return "fail", seconds, failure
+    return "error", seconds, f"exit code {code} and no verdict in the log"
+
+
+def copy_tree(origin, target):
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    os.makedirs(target)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(origin, folder), os.path.join(target, folder))
+
+
+def prove(row, line, base_source, folder):
+    """Runs the row's equivalence harness with SymbiYosys. Returns (passed, detail)."""
+    harness = os.path.join(base_source, PROOF_FILE)
+    top = f"sjp_mutant_equiv_{row['id']}"
+    with open(harness) as handle:
+        if not re.search(rf"^\s*module\s+{top}\b", handle.read(), re.M):
+            return False, f"no module {top} in {PROOF_FILE}"
+    with open(os.path.join(base_source, row["file"])) as handle:
         text = handle.read()
-    passed = re.search(r"^[0-9]+ passed, 0 failed", text, re.M) is not None
-    return ("pass" if code == 0 and passed else "fail"), time.time() - started
-
-
-def first_failure(log):
-    with open(log, errors="replace") as handle:
-        for text in handle:
-            if re.search(r"\bFAIL\b|%Error|Assertion failed|watchdog|[1-9][0-9]* failed", text):
-                return text.strip()[:120]
-    return ""
-
-
-def apply_row(row, source):
-    path = os.path.join(source, row["file"])
-    if not os.path.exists(path):
-        return False
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    number = int(row["line"])
-    hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    if not hits:
-        return False
-    at = min(hits, key=lambda i: abs(i + 1 - number))
-    indent = lines[at][:len(lines[at]) - len(lines[at].lstrip())]
-    lines[at] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
-    return True
+    module = re.search(r"^\s*module\s+(\w+)", text, re.M).group(1)
+    proof = os.path.join(folder, "proof")
+    os.makedirs(proof, exist_ok=True)
+    mutant = os.path.join(proof, f"{module}_mutant.v")
+    lines = text.split("\n")
+    lines[line - 1] = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())] \
+        + row["new"]
+    with open(mutant, "w") as handle:
+        handle.write(re.sub(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant",
+                            "\n".join(lines), count=1, flags=re.M))
+    config = os.path.join(proof, "equiv.sby")
+    include = os.path.join(base_source, "rtl", "include")
+    with open(config, "w") as handle:
+        handle.write(f"[options]\nmode prove\ndepth 2\n\n[engines]\nsmtbmc yices\n\n[script]\n"
+                     f"read_slang -I {include} --top {top} {harness} "
+                     f"{os.path.join(base_source, row['file'])} {mutant}\n"
+                     f"prep -top {top}\n")
+    log = os.path.join(proof, "sby.log")
+    code = command(["sby", "-f", config], proof, log, PROOF_LIMIT)
+    status_file = os.path.join(proof, "equiv", "status")
+    status = ""
+    if os.path.exists(status_file):
+        with open(status_file) as handle:
+            status = handle.read().strip()
+    if code == 0 and status.startswith("PASS"):
+        return True, f"{top} proved by k-induction"
+    return False, f"{top}: {status or 'no status'}, see {os.path.relpath(log, ROOT)}"
 
 
 def run(args):
-    rows = read_table()
-    if args.only:
-        rows = [row for row in rows if row["id"] in args.only.split(",")]
+    started = time.time()
+    cores = max(1, args.jobs)
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
-    jobs = max(1, (os.cpu_count() or 2) // 2)
-    started = time.time()
+    rows = read_table(args.table)
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
 
-    # baseline: one build of the unchanged tree per test, reused by its mutants
-    tests = sorted({row["test"] for row in rows})
-    build_names = {}
-    for test in tests:
-        top, params, sources, _runargs, vflags = test_entry(test)
-        build_key = hashlib.md5(f"{top} {params} {sources} {vflags}".encode()).hexdigest()[:8]
-        build_names[test] = f"{top}-{build_key}"
+    # Every build and every mutant comes from this one copy, so that edits made to the
+    # tree during the run reach none of them. The last run's baseline models are kept
+    # only to lend objects whose sources are unchanged.
+    previous = os.path.join(build, "previous")
+    if os.path.isdir(os.path.join(build, "base")):
+        shutil.rmtree(previous, ignore_errors=True)
+        os.rename(os.path.join(build, "base"), previous)
     base_source = os.path.join(build, "base", "src")
-    copy_tree(base_source)
-    slots = threading.Semaphore(jobs)
-    lock = threading.Lock()
-    built = {}
+    copy_tree(args.tree, base_source)
+    head = (git("rev-parse", "--short", "HEAD") or "no git").strip()
+    changed = git("status", "--porcelain", "--", "rtl", "dv")
+    print(f"tree {head}" + (", with uncommitted changes under rtl/ or dv/" if changed else ""),
+          flush=True)
 
-    def prepare(key):
-        objdir = os.path.join(build, "base", key)
-        test = next(t for t in tests if build_names[t] == key)
-        log = os.path.join(build, "base", key + ".build.log")
-        with slots:
-            return verilate(base_source, objdir, test, log) and \
-                make(objdir, test_entry(test)[0], log, 2)
-
-    def check(test):
-        key = build_names[test]
-        with lock:
-            if key not in built:
-                built[key] = pool.submit(prepare, key)
-        if not built[key].result():
-            result = ("no build", 0.0)
+    outcome = {}
+    located = {}
+    for row in rows:
+        line, note = locate(row, base_source)
+        if line is None:
+            outcome[row["id"]] = ("LINE-GONE", 0.0, note)
+        elif test_entry(row["test"], base_source) is None:
+            outcome[row["id"]] = ("ERROR", 0.0, f"test {row['test']} is not in dv/tests.list")
+        elif claim(row)[0] == "unknown":
+            outcome[row["id"]] = ("ERROR", 0.0, "the waiver column starts with neither "
+                                                "'equivalent:' nor 'waived:'")
         else:
-            tag = hashlib.md5(test.encode()).hexdigest()[:6]
-            log = os.path.join(build, "base", f"{test.split()[0]}-{tag}.log")
-            with slots:
-                result = simulate(base_source, os.path.join(build, "base", key), test, log,
-                                  args.timeout)
-        print(f"baseline {test}: {result[0]} in {result[1]:.0f} s", flush=True)
-        return result
+            located[row["id"]] = (line, note)
 
-    def one(row):
+    tests = sorted({row["test"] for row in rows if row["id"] in located})
+    build_of = {}
+    for test in tests:
+        top, params, sources, _runargs, vflags = test_entry(test, base_source)
+        build_of[test] = f"{top}-" + hashlib.md5(
+            f"{top} {params} {sources} {vflags}".encode()).hexdigest()[:8]
+    pool = Cores(cores)
+
+    spent = {}
+
+    def on_cores(count, priority, work, *arguments, step=None):
+        taken = pool.take(count, priority)
+        begin = time.time()
+        try:
+            return work(*arguments)
+        finally:
+            pool.give(taken)
+            if step:
+                spent[step] = spent.get(step, 0.0) + time.time() - begin
+
+    def base_build(key):
+        test = next(t for t in tests if build_of[t] == key)
+        entry = test_entry(test, base_source)
+        objdir = os.path.join(build, "base", key)
+        log = objdir + ".build.log"
+        if on_cores(1, (0,), verilate, base_source, objdir, entry, log,
+                    step=("base " + key, "verilate")) != 0:
+            return f"baseline build failed, see {os.path.relpath(log, ROOT)}"
+        donor = best_donor([args.reuse, previous], entry[0], objdir)
+        if donor:
+            reuse_objects(donor, objdir)
+        if on_cores(2, (0,), compile_model, objdir, entry[0], log, min(2, cores),
+                    step=("base " + key, "compile")) != 0:
+            return f"baseline compile failed, see {os.path.relpath(log, ROOT)}"
+        return ""
+
+    def base_run(test):
+        failure = builds[build_of[test]].result()
+        if failure:
+            return "error", 0.0, failure
+        tag = hashlib.md5(test.encode()).hexdigest()[:6]
+        log = os.path.join(build, "base", f"{test.split()[0]}-{tag}.log")
+        verdict, seconds, detail = on_cores(
+            1, (1,), simulate, base_source, os.path.join(build, "base", build_of[test]),
+            test_entry(test, base_source), log, args.baseline_limit)
+        print(f"baseline {test}: {verdict} in {seconds:.0f} s", flush=True)
+        if verdict != "pass":
+            return verdict, seconds, f"baseline test {verdict}: {detail}, see " \
+                                     f"{os.path.relpath(log, ROOT)}"
+        return verdict, seconds, ""
+
+    def mutant(row):
+        line, _note = located[row["id"]]
         test = row["test"]
-        key = build_names[test]
-        if baseline[test].result()[0] != "pass":
-            return row, "pending", 0.0, "baseline does not pass"
-        with slots:
-            return mutant(row, test, key)
-
-    def mutant(row, test, key):
+        entry = test_entry(test, base_source)
         folder = os.path.join(build, row["id"])
         source = os.path.join(folder, "src")
-        copy_tree(source)
-        if not apply_row(row, source):
-            return row, "line gone", 0.0, ""
         objdir = os.path.join(folder, "obj")
         log = os.path.join(folder, "build.log")
-        begin = time.time()
-        if not verilate(source, objdir, test, log):
-            return row, "no build", time.time() - begin, "verilator"
-        reuse_objects(os.path.join(build, "base", key), objdir)
-        if not make(objdir, test_entry(test)[0], log, 2):
-            return row, "no build", time.time() - begin, "c++"
-        limit = max(120.0, 4 * baseline[test].result()[1])
-        result, seconds = simulate(source, objdir, test, os.path.join(folder, "test.log"), limit)
-        if result == "timeout":
-            return row, "timeout", seconds, f"over {limit:.0f} s"
-        if seconds >= limit:
-            return row, "killed", seconds, "before the time-out: " + first_failure(
-                os.path.join(folder, "test.log"))
-        if result == "fail":
-            return row, "killed", seconds, first_failure(os.path.join(folder, "test.log"))
-        return row, "survived", seconds, ""
+        index = order.index(row["id"])
+        kind, reason = claim(row)
 
-    # the pools only wait, the semaphore keeps at most jobs builds or runs going
-    with ThreadPoolExecutor(len(tests) + len(set(build_names.values()))) as pool, \
-            ThreadPoolExecutor(len(rows) + len(tests) or 1) as workers:
-        baseline = {test: workers.submit(check, test) for test in tests}
-        futures = [workers.submit(one, row) for row in rows]
-        results = [future.result() for future in futures]
+        # objects left by an earlier run would look newer than their sources
+        shutil.rmtree(folder, ignore_errors=True)
+        copy_tree(base_source, source)
+        apply_row(row, line, source)
+        code = on_cores(1, (2, 4, index), verilate, source, objdir, entry, log,
+                        step=(row["id"], "verilate"))
+        if code is None or code < 0:
+            return "ERROR", 0.0, f"Verilator over {BUILD_LIMIT} s or stopped, see " \
+                                 f"{os.path.relpath(log, ROOT)}"
+        failure = builds[build_of[test]].result()
+        if failure:
+            return "ERROR", 0.0, failure
+        if code != 0:
+            return "NO-BUILD", 0.0, first_line(log, r"%Error")
+        base_objdir = os.path.join(build, "base", build_of[test])
+        changed = reuse_objects(base_objdir, objdir)
+        if changed and on_cores(2, (2, 3, index), compile_model, objdir, entry[0], log,
+                                min(2, cores), step=(row["id"], "compile")) != 0:
+            return "ERROR", 0.0, f"C++ build failed, see {os.path.relpath(log, ROOT)}"
+        verdict, seconds, detail = baselines[test].result()
+        if verdict != "pass":
+            return "ERROR", 0.0, detail
+        if not changed:
+            verdict, seconds, unchanged = "pass", 0.0, " (its model is unchanged by the fault)"
+        else:
+            if same_file(os.path.join(objdir, f"V{entry[0]}"),
+                         os.path.join(base_objdir, f"V{entry[0]}")):
+                return "ERROR", 0.0, "the model was not rebuilt"
+            limit = max(args.min_limit, args.limit_factor * seconds)
+            verdict, seconds, detail = on_cores(1, (2, 2, index), simulate, source, objdir,
+                                                entry, os.path.join(folder, "test.log"), limit,
+                                                step=(row["id"], "test"))
+            unchanged = ""
+        if verdict == "fail":
+            # a killed model is not needed again, and a top-level one is large
+            shutil.rmtree(objdir, ignore_errors=True)
+            stale = f" (listed as {kind}, which no longer holds)" if kind else ""
+            return "KILLED", seconds, detail + stale
+        if verdict == "timeout":
+            return "TIMEOUT", seconds, detail
+        if verdict == "error":
+            return "ERROR", seconds, detail
+        if kind == "equivalent":
+            proved, detail = on_cores(1, (2, 1, index), prove, row, line, base_source, folder,
+                                      step=(row["id"], "proof"))
+            return ("EQUIVALENT" if proved else "ERROR"), seconds, detail + unchanged
+        if kind == "waived":
+            return "WAIVED", seconds, reason + unchanged
+        return "SURVIVED", seconds, f"{test} passes with the fault in place" + unchanged
 
+    # the top-level models take longest, so they are queued first
+    rows_by_id = {row["id"]: row for row in rows}
+    order = sorted(located, key=lambda id: (not rows_by_id[id]["test"].startswith("top"),
+                                            int(id)))
+    keys = sorted(set(build_of.values()), key=lambda key: not key.startswith("tb_sjp_top"))
+    with ThreadPoolExecutor(len(keys) + len(tests) + len(order) + 1) as threads:
+        builds = {key: threads.submit(base_build, key) for key in keys}
+        baselines = {test: threads.submit(base_run, test) for test in tests}
+        futures = {id: threads.submit(mutant, rows_by_id[id]) for id in order}
+        for id, future in futures.items():
+            try:
+                outcome[id] = future.result()
+            except Exception as error:
+                outcome[id] = ("ERROR", 0.0, f"{type(error).__name__}: {error}")
+
+    # one line per row
     with open(os.path.join(build, "results.tsv"), "w") as out:
-        out.write("id\tunit\tclass\ttest\tresult\tseconds\tdetail\n")
-        for row, result, seconds, detail in results:
+        out.write("id\tunit\tclass\ttest\tresult\tverilate\tcompile\ttest seconds\tproof\t"
+                  "detail\n")
+        for row in rows:
+            result, seconds, detail = outcome[row["id"]]
+            note = located.get(row["id"], (None, ""))[1]
+            times = "\t".join(f"{spent.get((row['id'], step), 0.0):.0f}"
+                              for step in ("verilate", "compile", "test", "proof"))
             out.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{result}\t"
-                      f"{seconds:.0f}\t{detail}\n")
-            print(f"{row['id']:>3} {row['unit']:8} {result:9} {row['file']}:{row['line']} "
-                  f"{row['operator']} {detail}")
+                      f"{times}\t{detail}\n")
+            where = f"{row['file']}:{located.get(row['id'], (row['line'],))[0]}"
+            text = f"{row['id']:>3} {result:10} {row['unit']:8} {where} {row['operator']}"
+            text += f": {detail}" if detail else ""
+            text += f" [{note}]" if note else ""
+            print(text)
 
-    counts = {}
-    for _row, result, _seconds, _detail in results:
-        counts[result] = counts.get(result, 0) + 1
-    not_killed = [row for row, result, _s, _d in results if result in ("survived", "timeout")]
-    waived = [row for row in rows if row["waiver"]]
-    unwaived = [row for row in not_killed if not row["waiver"]]
-    others = ", ".join(f"{counts[k]} {k}" for k in ("timeout", "no build", "line gone", "pending")
-                       if k in counts)
-    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived"
-          + (f" ({others})" if others else ""))
-    print(f"run took {time.time() - started:.0f} s")
-    if len(waived) > 2:
-        print(f"{len(waived)} waivers, at most two are allowed")
-        return 1
-    return 1 if len(unwaived) > 2 else 0
+    with open(os.path.join(build, "baselines.tsv"), "w") as out:
+        out.write("model\tverilate\tcompile\n")
+        for key in keys:
+            out.write(f"{key}\t{spent.get(('base ' + key, 'verilate'), 0.0):.0f}\t"
+                      f"{spent.get(('base ' + key, 'compile'), 0.0):.0f}\n")
+
+    if args.record:
+        recorded = read_table(args.table)
+        for row in recorded:
+            if row["id"] in outcome:
+                row["result"] = outcome[row["id"]][0]
+        write_rows(recorded, append=False, path=args.table)
+
+    counts = {result: 0 for result in RESULTS}
+    for result, _seconds, _detail in outcome.values():
+        counts[result] += 1
+    waivers = sum(1 for row in read_table(args.table) if claim(row)[0] == "waived")
+    failed = sum(counts[result] for result in ("SURVIVED", "TIMEOUT", "LINE-GONE", "ERROR"))
+    summary = ", ".join(f"{counts[result]} {result.lower()}" for result in RESULTS
+                        if counts[result] or result in ("KILLED", "SURVIVED"))
+    if waivers > MAX_WAIVERS:
+        print(f"the table waives {waivers} rows, at most {MAX_WAIVERS} are allowed")
+        failed += 1
+    if counts["TIMEOUT"]:
+        print("a row over the time limit needs a cycle watchdog in its testbench")
+    if counts["NO-BUILD"]:
+        print("a row that does not build leaves the table")
+    moved = [id for id, (_line, note) in located.items() if note]
+    if moved:
+        print(f"rows {', '.join(moved)} moved, scripts/mutants.py locate --relocate "
+              f"updates the table")
+    print(f"mutants {'failed' if failed else 'passed'}: {len(rows)} rows, {summary}, "
+          f"in {time.time() - started:.0f} s on {cores} cores")
+    return 1 if failed else 0
+
+
+def relocate(args):
+    """Prints where every row's old text is now. With --relocate it writes the line column of
+    every row that moved and was found without doubt, and the file column of a row whose
+    text left a split file for exactly one other file."""
+    rows = read_table(args.table)
+    changed = 0
+    missing = 0
+    for row in rows:
+        line, note = locate(row, ROOT)
+        if line is None:
+            moved = re.fullmatch(r"(file|old text) gone, the text is now in ([^,:]+):(\d+)", note)
+            if args.relocate and moved:
+                print(f"{row['id']:>3} MOVED      {moved.group(2)}:{moved.group(3)}: {note}")
+                row["file"], row["line"] = moved.group(2), moved.group(3)
+                changed += 1
+                continue
+            missing += 1
+            print(f"{row['id']:>3} LINE-GONE  {row['file']}:{row['line']}: {note}")
+        elif note:
+            print(f"{row['id']:>3} MOVED      {row['file']}:{line}: {note}")
+            if args.relocate:
+                row["line"] = str(line)
+                changed += 1
+    if args.relocate and changed:
+        write_rows(rows, append=False, path=args.table)
+    print(f"{len(rows)} rows, {missing} gone" + (f", {changed} rewritten" if args.relocate
+                                                 else ""))
+    return 1 if missing else 0
 
 
 def main():
@@ -703,10 +1049,29 @@ def main():
     p = sub.add_parser("draw", help="append newly drawn rows to dv/mutants.tsv")
     p.add_argument("--count", type=int, default=TOTAL)
     p.add_argument("--seed", default=SEED)
+    p.add_argument("--unit", choices=[entry[0] for entry in UNITS],
+                   help="draw only from this unit, to replace a row whose line is gone")
+    p.add_argument("--class", dest="kind", choices=["control", "datapath"],
+                   help="and only lines of this class")
+    p.add_argument("--table", default=TABLE)
     p = sub.add_parser("run", help="apply every row to a copy and run its test")
     p.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     p.add_argument("--only", default="", help="comma-separated row ids")
-    p.add_argument("--timeout", type=float, default=1800.0, help="baseline limit in seconds")
+    p.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="cores to use")
+    p.add_argument("--baseline-limit", type=float, default=900.0,
+                   help="seconds for the unchanged test")
+    p.add_argument("--limit-factor", type=float, default=5.0,
+                   help="a mutant's test gets this many times its baseline time")
+    p.add_argument("--min-limit", type=float, default=60.0,
+                   help="and never less than this many seconds")
+    p.add_argument("--reuse", default=os.path.join(ROOT, "build", "obj"),
+                   help="folder of the models of make test, whose unchanged objects are reused")
+    p.add_argument("--tree", default=ROOT, help="the checkout whose rtl/ and dv/ are mutated")
+    p.add_argument("--table", default=TABLE)
+    p.add_argument("--record", action="store_true", help="write the results into the table")
+    p = sub.add_parser("locate", help="report rows whose old text moved or is gone")
+    p.add_argument("--relocate", action="store_true", help="rewrite the line column")
+    p.add_argument("--table", default=TABLE)
     p = sub.add_parser("list", help="print the eligible lines of one file")
     p.add_argument("file")
     args = parser.parse_args()
@@ -714,6 +1079,8 @@ def main():
         return draw(args)
     if args.command == "run":
         return run(args)
+    if args.command == "locate":
+        return relocate(args)
     for number, original, _code, kind in eligible_lines(args.file):
         found = mutate(original)
         print(f"{number:5} {kind:8} {found[0] if found else '-':16} {original.strip()}")
