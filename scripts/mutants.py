@@ -1,35 +1,5 @@
 #!/usr/bin/env python3
-"""Draw and run the one-line RTL mutants of dv/mutants.tsv.
-
-draw: shuffles the eligible lines of every unit with shuf and a fixed random
-source, takes each unit's share of the count and appends one row per line,
-with the first operator of OPERATORS that applies to it. Rows already in the
-table are kept and their lines are not drawn again.
-
-run: applies every row to its own copy of one snapshot of rtl/ and dv/, builds
-the row's test as scripts/run_tests.sh does and runs it. A test that reports a
-failure, an assertion or its own cycle watchdog kills the row. A build error,
-a crash or the wall-clock limit never does. A survivor listed as equivalent
-must pass its harness in dv/formal/sjp_mutant_equiv.sv, and at most two rows
-are waived. The target fails on any survivor, time-out, error or lost line.
-
-A row's line is found by its old text, with the line number as a hint. When
-the text occurs several times and none is at the hint, git history decides,
-and failing that the row counts as gone. Text that left its file is reported
-and never mutated elsewhere (locate --relocate updates the table).
-
-A line is eligible when it is an assignment (assign, a net declared with a
-value, a blocking or nonblocking assignment), an if or case condition, or a
-case item with a statement. Comments, declarations, includes, port lists,
-instance connections, for headers, parameter-only conditions, system tasks and
-the reset branch of a clocked block are not.
-
-A line is control logic when an identifier of its target or its condition ends
-in one of the words of CONTROL_WORDS, or in a word ending in one of SUFFIXES, not
-counting a stage suffix or "next" (an FSM state, a handshake, a counter, an
-enable and the like). A line that adds a constant to its own target or subtracts
-one from it is a counter, so it is control as well. Every other line is datapath.
-"""
+"""Draws, locates and runs the one-line RTL mutants of dv/mutants.tsv."""
 
 import argparse
 import difflib
@@ -72,10 +42,9 @@ TOP_TESTS = {
     "rtl/host/sjp_axi_master.v": "top_large +TEST=rsa_public_1024,bus_error,abort_running",
 }
 
-TOP_TEST = ("tb_sjp_top", "-GLANES=32 -GCONTEXTS=16 -GMAX_BITS=4096",
-            "dv/tb/sjp_axil_if.sv dv/tb/sjp_axi_if.sv dv/tb/sjp_tb_pkg.sv dv/tb/tb_sjp_top.sv",
-            "+verilator+seed+1 +SEED=1", "-Idv/tb")
-
+# A line is control logic when an identifier of its target or condition ends in
+# one of CONTROL_WORDS or SUFFIXES, once a stage suffix or "next" is dropped, or
+# when it counts its own target up or down. Every other line is datapath.
 CONTROL_WORDS = {
     "state", "fsm", "valid", "ready", "busy", "done", "count", "counter", "cnt", "enable", "en",
     "start", "go", "grant", "request", "abort", "last", "first", "full", "empty", "ptr",
@@ -94,11 +63,13 @@ SEED = "serenje-mutants-1"
 
 # Eligible lines
 
+# Assignments, if and case conditions and case items with a statement are
+# eligible. Declarations, port lists, instance connections, for headers, system
+# tasks, parameter-only conditions and the reset branch of a clocked block are not.
 DECLARATION = re.compile(
     r"^(input|output|inout|reg|integer|genvar|localparam|parameter|function|endfunction|task|"
     r"endtask|module|endmodule|generate|endgenerate|begin|end\b(?!\s+else\s+if)|endcase|default\s*:\s*(begin)?$|"
     r"always|initial|for\s*\(|`|\.|\)|#|sjp_\w+\s*(#|\w)|else\s*(begin)?$)")
-ASSIGN_OP = re.compile(r"(?<![=!<>])(<=|=)(?!=)")
 
 
 def strip_comments(lines):
@@ -268,7 +239,7 @@ def eligible_lines(path):
 
 # Operators, in the order they are tried
 
-def protected_mask(code, cond, op_span, kind):
+def protected_mask(code, cond, op_span):
     """Masks the parts of a line no operator may touch: the assignment target and
     operator, case labels, index and width expressions and replication counts."""
     mask = list(code)
@@ -278,8 +249,6 @@ def protected_mask(code, cond, op_span, kind):
             start = cond[1] + 1
         for i in range(start, op_span[1]):
             mask[i] = " "
-    elif kind == "item":
-        pass
     depth = 0
     for i, c in enumerate(code):
         if c == "[":
@@ -298,7 +267,7 @@ def protected_mask(code, cond, op_span, kind):
 
 
 def find_operator(masked, code, kind, cond, op_span):
-    """Yields (name, start, end, replacement) for the first applicable operator."""
+    """Returns (name, start, end, replacement) for the first applicable operator."""
     rhs_start = op_span[1] if op_span else 0
     candidates = []
 
@@ -381,7 +350,7 @@ def mutate(original):
     """Returns (operator, new line) for a source line, or None."""
     code = strip_comments([original])[0]
     kind, cond, target, op_span = split_line(code)
-    masked = protected_mask(code, cond, op_span, kind)
+    masked = protected_mask(code, cond, op_span)
     found = find_operator(masked, code, kind, cond, op_span)
     if not found:
         return None
@@ -441,12 +410,14 @@ def shares(sizes, total, minimum):
     return share
 
 
+# shuf takes each unit's share from a fixed random source, so that a draw can be
+# repeated. A line already in the table is never drawn again.
 def draw(args):
     existing = read_table(args.table)
     taken = {(row["file"], row["old"].strip()) for row in existing}
     next_id = 1 + max([int(row["id"]) for row in existing] or [0])
     source = os.path.join(tempfile.mkdtemp(), "random_source.bin")
-    random_source(source, args.seed)
+    random_source(source, SEED)
 
     units = [entry for entry in UNITS if not args.unit or entry[0] == args.unit]
     pools = {}
@@ -502,10 +473,16 @@ def draw(args):
 
 RESULTS = ("KILLED", "EQUIVALENT", "WAIVED", "SURVIVED", "TIMEOUT", "NO-BUILD", "LINE-GONE",
            "ERROR")
-# Verilator and the C++ compiler each get this long for one model
+# Verilator and the C++ compiler each get this long for one model. A mutant's
+# test gets five times its baseline time and at least a minute.
 BUILD_LIMIT = 1800
 PROOF_LIMIT = 600
+BASELINE_LIMIT = 900
+LIMIT_FACTOR = 5
+MIN_LIMIT = 60
 MAX_WAIVERS = 2
+# A failure, an assertion or the testbench's own cycle watchdog kills a row. A
+# build error, a crash or the wall-clock limit never does.
 FAILURE = re.compile(r"\bFAIL|TIMEOUT|%Error|%Fatal|Assertion failed|\b[1-9][0-9]* failed")
 PROOF_FILE = "dv/formal/sjp_mutant_equiv.sv"
 
@@ -513,14 +490,15 @@ PROOF_FILE = "dv/formal/sjp_mutant_equiv.sv"
 def test_entry(test, tree=ROOT):
     """Returns (top, parameters, sources, run arguments, Verilator flags) for a test."""
     name, *extra = test.split()
-    if name == "top_large":
-        top, params, sources, runargs, vflags = TOP_TEST
-        return top, params, sources, " ".join([runargs] + extra), vflags
     with open(os.path.join(tree, "dv", "tests.list")) as handle:
         for text in handle:
             fields = [field.strip() for field in text.split("|")]
-            if fields[0] == name:
-                return fields[1], fields[2], fields[3], " ".join([fields[4]] + extra), fields[5]
+            if name == "top_large" and fields[0].startswith("top_large_"):
+                # the +TEST list of the row replaces that of the first top-level test
+                fields[4] = re.sub(r"\s*\+TEST=\S+", "", fields[4])
+            elif fields[0] != name:
+                continue
+            return fields[1], fields[2], fields[3], " ".join([fields[4]] + extra), fields[5]
     return None
 
 
@@ -600,14 +578,20 @@ def locate(row, tree):
     return None, state
 
 
+def mutated(row, line, text):
+    """Returns the file text with the row's new text on its line, indented as before."""
+    lines = text.split("\n")
+    old = lines[line - 1]
+    lines[line - 1] = old[:len(old) - len(old.lstrip())] + row["new"]
+    return "\n".join(lines)
+
+
 def apply_row(row, line, source):
     path = os.path.join(source, row["file"])
     with open(path) as handle:
-        lines = handle.read().split("\n")
-    text = lines[line - 1]
-    lines[line - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+        text = handle.read()
     with open(path, "w") as handle:
-        handle.write("\n".join(lines))
+        handle.write(mutated(row, line, text))
 
 
 # Building and running
@@ -771,12 +755,9 @@ def prove(row, line, base_source, folder):
     proof = os.path.join(folder, "proof")
     os.makedirs(proof, exist_ok=True)
     mutant = os.path.join(proof, f"{module}_mutant.v")
-    lines = text.split("\n")
-    lines[line - 1] = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())] \
-        + row["new"]
     with open(mutant, "w") as handle:
         handle.write(re.sub(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant",
-                            "\n".join(lines), count=1, flags=re.M))
+                            mutated(row, line, text), count=1, flags=re.M))
     config = os.path.join(proof, "equiv.sby")
     include = os.path.join(base_source, "rtl", "include")
     with open(config, "w") as handle:
@@ -813,7 +794,7 @@ def run(args):
         shutil.rmtree(previous, ignore_errors=True)
         os.rename(os.path.join(build, "base"), previous)
     base_source = os.path.join(build, "base", "src")
-    copy_tree(args.tree, base_source)
+    copy_tree(ROOT, base_source)
     head = (git("rev-parse", "--short", "HEAD") or "no git").strip()
     changed = git("status", "--porcelain", "--", "rtl", "dv")
     print(f"tree {head}" + (", with uncommitted changes under rtl/ or dv/" if changed else ""),
@@ -877,7 +858,7 @@ def run(args):
         log = os.path.join(build, "base", f"{test.split()[0]}-{tag}.log")
         verdict, seconds, detail = on_cores(
             1, (1,), simulate, base_source, os.path.join(build, "base", build_of[test]),
-            test_entry(test, base_source), log, args.baseline_limit)
+            test_entry(test, base_source), log, BASELINE_LIMIT)
         print(f"baseline {test}: {verdict} in {seconds:.0f} s", flush=True)
         if verdict != "pass":
             return verdict, seconds, f"baseline test {verdict}: {detail}, see " \
@@ -923,7 +904,7 @@ def run(args):
             if same_file(os.path.join(objdir, f"V{entry[0]}"),
                          os.path.join(base_objdir, f"V{entry[0]}")):
                 return "ERROR", 0.0, "the model was not rebuilt"
-            limit = max(args.min_limit, args.limit_factor * seconds)
+            limit = max(MIN_LIMIT, LIMIT_FACTOR * seconds)
             verdict, seconds, detail = on_cores(1, (2, 2, index), simulate, source, objdir,
                                                 entry, os.path.join(folder, "test.log"), limit,
                                                 step=(row["id"], "test"))
@@ -1044,34 +1025,26 @@ def relocate(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    parser = argparse.ArgumentParser(description=__doc__)
+    table = argparse.ArgumentParser(add_help=False)
+    table.add_argument("--table", default=TABLE)
     sub = parser.add_subparsers(dest="command", required=True)
-    p = sub.add_parser("draw", help="append newly drawn rows to dv/mutants.tsv")
+    p = sub.add_parser("draw", parents=[table], help="append newly drawn rows to the table")
     p.add_argument("--count", type=int, default=TOTAL)
-    p.add_argument("--seed", default=SEED)
     p.add_argument("--unit", choices=[entry[0] for entry in UNITS],
                    help="draw only from this unit, to replace a row whose line is gone")
     p.add_argument("--class", dest="kind", choices=["control", "datapath"],
                    help="and only lines of this class")
-    p.add_argument("--table", default=TABLE)
-    p = sub.add_parser("run", help="apply every row to a copy and run its test")
+    p = sub.add_parser("run", parents=[table], help="apply every row to a copy and run its test")
     p.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     p.add_argument("--only", default="", help="comma-separated row ids")
     p.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="cores to use")
-    p.add_argument("--baseline-limit", type=float, default=900.0,
-                   help="seconds for the unchanged test")
-    p.add_argument("--limit-factor", type=float, default=5.0,
-                   help="a mutant's test gets this many times its baseline time")
-    p.add_argument("--min-limit", type=float, default=60.0,
-                   help="and never less than this many seconds")
     p.add_argument("--reuse", default=os.path.join(ROOT, "build", "obj"),
                    help="folder of the models of make test, whose unchanged objects are reused")
-    p.add_argument("--tree", default=ROOT, help="the checkout whose rtl/ and dv/ are mutated")
-    p.add_argument("--table", default=TABLE)
     p.add_argument("--record", action="store_true", help="write the results into the table")
-    p = sub.add_parser("locate", help="report rows whose old text moved or is gone")
+    p = sub.add_parser("locate", parents=[table],
+                       help="report rows whose old text moved or is gone")
     p.add_argument("--relocate", action="store_true", help="rewrite the line column")
-    p.add_argument("--table", default=TABLE)
     p = sub.add_parser("list", help="print the eligible lines of one file")
     p.add_argument("file")
     args = parser.parse_args()

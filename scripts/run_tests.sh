@@ -37,7 +37,7 @@ while IFS='|' read -r name top params sources runargs vflags; do
   runargs_of[$name]="$runargs"
   if [[ ! -x "$objdir/V$top" ]] && ! grep -q "$objdir" "$builds"; then
     echo "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style" \
-      "--x-assign unique --x-initial unique -j 2" \
+      "--x-assign unique --x-initial unique -j 2 --output-groups 0" \
       "-MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'" \
       "-F rtl/sjp.f $vflags $params $sources dv/checkers/*.sv" \
       "--top-module $top -Mdir $objdir > $objdir.build.log 2>&1" >> "$builds"

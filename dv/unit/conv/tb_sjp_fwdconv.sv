@@ -253,6 +253,12 @@ module tb_sjp_fwdconv;
       if (fc_req_valid[port] && fc_req_ready[port])
         request_accepts[port] <= request_accepts[port] + 1;
 
+  // Cycle watchdogs. The converter is idle when a case starts, so it takes the
+  // request within a few cycles. A conversion needs 15 to 25 cycles per 64-bit
+  // word with the stalls of this testbench, and we allow 100.
+  localparam int RequestLimit = 100;
+  localparam int WordLimit = 100;
+
   int seed = 1;
   bit request_now = 1'b0;
   int reset_after = -1;
@@ -277,6 +283,7 @@ module tb_sjp_fwdconv;
     bit got_error;
     int accepts_before;
     bit reset_seen = 1'b0;
+    int waited = 0;
 
     do
       cmp_ks = $urandom_range(KS_DEPTH - words);
@@ -309,7 +316,11 @@ module tb_sjp_fwdconv;
     fc_req_cmp_addr[port*KS_ADDR_W+:KS_ADDR_W] <= KS_ADDR_W'(cmp_ks);
     accepts_before = request_accepts[port];
     fc_req_valid[port] <= 1'b1;
-    do @(posedge clk); while (request_accepts[port] == accepts_before);
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > RequestLimit) $fatal(1, "%s: port %0d request not accepted", name, port);
+    end while (request_accepts[port] == accepts_before);
     fc_req_valid[port] <= 1'b0;
     start_cycle = cycle;
     fork
@@ -329,8 +340,9 @@ module tb_sjp_fwdconv;
         do @(negedge clk); while (!fc_done[port] && !reset_seen);
       end
       begin
-        repeat (100000) @(posedge clk);
-        reason = "timeout";
+        repeat (WordLimit * words) @(posedge clk);
+        $fatal(1, "%s: port %0d S=%0d not done after %0d cycles", name, port, bits,
+               WordLimit * words);
       end
     join_any
     disable fork;
@@ -442,6 +454,7 @@ module tb_sjp_fwdconv;
       automatic int seen_writes = 0;
       automatic bit [1:0] done_seen = 2'b00;
       automatic string reason = "";
+      automatic int waited = 0;
       axi_words.delete();
       for (int word = 0; word < words; word++) begin
         axi_words.push_back(first[word]);
@@ -462,6 +475,9 @@ module tb_sjp_fwdconv;
       fc_req_valid <= 2'b11;
       while (done_seen != 2'b11) begin
         @(negedge clk);
+        waited++;
+        if (waited > 2 * WordLimit * words)
+          $fatal(1, "both ports: not done after %0d cycles", waited);
         done_seen |= fc_done;
         if ((fc_req_valid & fc_req_ready) != 2'b00) begin
           automatic logic [1:0] taken = fc_req_valid & fc_req_ready;

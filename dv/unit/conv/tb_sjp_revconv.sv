@@ -256,6 +256,12 @@ module tb_sjp_revconv;
   int request_accepts = 0;
   always @(posedge clk) if (rc_req_valid && rc_req_ready) request_accepts <= request_accepts + 1;
 
+  // Cycle watchdogs. The converter is idle when a case starts, so it takes the
+  // request within a few cycles. A conversion of k channels needs about k^2
+  // cycles with the stalls of this testbench, and we allow 8k^2.
+  localparam int RequestLimit = 100;
+  localparam int ChannelLimit = 8;
+
   int seed = 1;
   bit request_now = 1'b0;
   int passed = 0;
@@ -277,6 +283,8 @@ module tb_sjp_revconv;
     string reason = "";
     bit reset_seen = 1'b0;
     int accepts_before;
+    longint offered;
+    int limit = ChannelLimit * k * k;
 
     // residues
     for (int lane = 0; lane < LANES; lane++)
@@ -309,8 +317,10 @@ module tb_sjp_revconv;
     rc_req_n_addr <= KS_ADDR_W'(n_addr);
     rc_req_dst <= ADDR_W'($urandom & 32'hffff_fff8);
     accepts_before = request_accepts;
+    offered = cycle;
     rc_req_valid <= 1'b1;
-    wait (request_accepts != accepts_before);
+    wait (request_accepts != accepts_before || cycle > offered + RequestLimit);
+    if (request_accepts == accepts_before) $fatal(1, "%s: S=%0d request not accepted", name, bits);
     start_cycle = cycle;
     rc_req_valid <= 1'b0;
 
@@ -323,14 +333,19 @@ module tb_sjp_revconv;
           abort_cycle = cycle;
         end else if (abort_mode == 2) begin
           // abort while a beat waits, so its payload must stay as offered
-          do
-          @(negedge clk);
-          while (beats_seen < words / 2 || !rc_wr_data_valid || rc_wr_data_ready);
+          do begin
+            @(negedge clk);
+            if (cycle > start_cycle + limit) $fatal(1, "%s: no beat held in mid-write", name);
+          end while (beats_seen < words / 2 || !rc_wr_data_valid || rc_wr_data_ready);
           rc_abort <= 1'b1;
           abort_cycle = cycle;
         end else if (abort_mode >= 3) begin
           if (abort_mode == 3) repeat ($urandom_range(k * 8, 20)) @(posedge clk);
-          else do @(posedge clk); while (beats_seen < words / 2);
+          else
+            do begin
+              @(posedge clk);
+              if (cycle > start_cycle + limit) $fatal(1, "%s: write not half done", name);
+            end while (beats_seen < words / 2);
           rst_n <= 1'b0;
           repeat (3) @(posedge clk);
           rst_n <= 1'b1;
@@ -343,8 +358,8 @@ module tb_sjp_revconv;
             do @(negedge clk); while (!rc_done && !reset_seen);
           end
           begin
-            repeat (400000) @(posedge clk);
-            reason = "timeout";
+            repeat (limit) @(posedge clk);
+            $fatal(1, "%s: S=%0d not done after %0d cycles", name, bits, limit);
           end
         join_any
         disable fork;

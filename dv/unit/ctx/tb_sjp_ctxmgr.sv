@@ -686,15 +686,19 @@ module tb_sjp_ctxmgr;
     push(ctx, OP_KEY_LOAD, {5'd0, want});
   endtask
 
-  task automatic wait_idle(int limit = 200000);
+  // Cycle watchdog. The longest wait, a 2,000-cycle load behind other
+  // commands, takes about 3,000 cycles.
+  localparam int IdleLimit = 20_000;
+
+  task automatic wait_idle();
     int t;
     t = 0;
     while ((host_list.size() > 0 || outstanding > 0 || cmd_valid || ks_busy || zero_busy)
-           && t < limit) begin
+           && t < IdleLimit) begin
       @(posedge clk);
       t++;
     end
-    if (t >= limit) error("timeout waiting for idle");
+    if (t >= IdleLimit) $fatal(1, "not idle after %0d cycles", t);
     repeat (4) @(posedge clk);
   endtask
 
@@ -736,6 +740,7 @@ module tb_sjp_ctxmgr;
     int e;
     int s0;
     int c;
+    int waited;
     ready = 0;
     for (c = 0; c < CONTEXTS; c++) begin
       abort_epoch[c] = 0;
@@ -897,14 +902,18 @@ module tb_sjp_ctxmgr;
     push(1, OP_KEY_COMMIT);
     job(1, 250);
     load(1);
+    waited = 0;
     while (!status_of.exists(
         s0 + 1
     ) || !job_issued.exists(
         s0 + 2
     ) || !load_finished.exists(
         s0 + 3
-    ))
-    @(posedge clk);
+    )) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IdleLimit) $fatal(1, "abort_after_swap: load and job not under way");
+    end
     c = bank_state[1*8+7] ? 0 : 1;
     push(1, OP_KEY_COMMIT);
     job(1, 2);
@@ -960,7 +969,14 @@ module tb_sjp_ctxmgr;
     for (int d = 0; d < 10; d++) begin
       s0 = serial_next;
       load(1);
-      while (!load_started.exists(s0)) @(posedge clk);
+      waited = 0;
+      while (!load_started.exists(
+          s0
+      )) begin
+        @(posedge clk);
+        waited++;
+        if (waited > IdleLimit) $fatal(1, "abort_at_load_finish: load %0d not started", d);
+      end
       repeat (34 + d) @(posedge clk);
       abort(1);
       wait_idle();
@@ -1086,10 +1102,15 @@ module tb_sjp_ctxmgr;
       else if (r < 85) load(c, WANT_BUS_ERROR);
       else job(c, 1);
       if (host_list.size() > 20) begin
-        while (host_list.size() > 4) @(posedge clk);
+        waited = 0;
+        while (host_list.size() > 4) begin
+          @(posedge clk);
+          waited++;
+          if (waited > IdleLimit) $fatal(1, "random_traffic: commands not taken");
+        end
       end
     end
-    wait_idle(2000000);
+    wait_idle();
     cpl_ready_percent = 100;
     seq_ready_percent = 100;
     check_banks();

@@ -774,6 +774,15 @@ module tb_sjp_keysetup;
 `endif
 
   // ------------------------------------------------------------------
+  // Cycle watchdogs. The table build takes about 60,000 cycles in either build,
+  // and no load here needs more than about 6,300. We allow loads the key setup
+  // target of 25,000 cycles, which also covers a zeroize and a product that
+  // waits behind a load.
+  localparam int TableLimit = 250_000;
+  localparam int LoadLimit = 25_000;
+  localparam int ProbeLimit = 100;
+
+  // ------------------------------------------------------------------
   // products on every job slot, to load the lanes while a key loads
   bit jobs_on = 1'b0;
   int jobs_done = 0;
@@ -793,17 +802,25 @@ module tb_sjp_keysetup;
     initial begin
       forever begin
         bit taken;
+        int waited;
         @(negedge clk);
         if (!jobs_on) continue;
+        waited = 0;
         job_prg_desc[slot_g*PRG_W+:PRG_W] = job_descriptor(slot_g);
         job_prg_valid[slot_g] = 1'b1;
         do begin
           #1;
           taken = job_prg_ready[slot_g];
           @(negedge clk);
+          waited++;
+          if (waited > LoadLimit) $fatal(1, "slot %0d: product not accepted", slot_g);
         end while (!taken);
         job_prg_valid[slot_g] = 1'b0;
-        while (!job_prg_done[slot_g]) @(negedge clk);
+        while (!job_prg_done[slot_g]) begin
+          @(negedge clk);
+          waited++;
+          if (waited > LoadLimit) $fatal(1, "slot %0d: product not done", slot_g);
+        end
         jobs_done++;
       end
     end
@@ -914,6 +931,7 @@ module tb_sjp_keysetup;
                           input int abort_after = -1);
     longint start;
     bit taken;
+    int waited = 0;
     @(negedge clk);
     load_valid = 1'b1;
     load_bank  = BANK_W'(bank);
@@ -923,6 +941,8 @@ module tb_sjp_keysetup;
       #1;
       taken = load_ready;
       @(negedge clk);
+      waited++;
+      if (waited > LoadLimit) $fatal(1, "bank %0d: load not accepted", bank);
     end while (!taken);
     load_valid = 1'b0;
     start = cycle;
@@ -933,13 +953,20 @@ module tb_sjp_keysetup;
           repeat (-abort_after) @(negedge clk);
           load_abort = 1'b1;
         end else if (abort_after >= 0) begin
-          while (!dut.load_start) @(negedge clk);
+          while (!dut.load_start) begin
+            @(negedge clk);
+            if (cycle - start > LoadLimit) $fatal(1, "bank %0d: load not started", bank);
+          end
           repeat (abort_after) @(negedge clk);
           load_abort = 1'b1;
         end
       end
     join_none
-    while (!load_done) @(negedge clk);
+    while (!load_done) begin
+      @(negedge clk);
+      if (cycle - start > LoadLimit)
+        $fatal(1, "bank %0d: load not done after %0d cycles", bank, cycle - start);
+    end
     status = load_status;
     cycles = int'(cycle - start);
     load_abort = 1'b0;
@@ -948,6 +975,7 @@ module tb_sjp_keysetup;
 
   task automatic run_zero(int bank);
     bit taken;
+    int waited = 0;
     @(negedge clk);
     zero_valid = 1'b1;
     zero_bank  = BANK_W'(bank);
@@ -955,9 +983,15 @@ module tb_sjp_keysetup;
       #1;
       taken = zero_ready;
       @(negedge clk);
+      waited++;
+      if (waited > LoadLimit) $fatal(1, "bank %0d: zeroize not accepted", bank);
     end while (!taken);
     zero_valid = 1'b0;
-    while (!zero_done) @(negedge clk);
+    while (!zero_done) begin
+      @(negedge clk);
+      waited++;
+      if (waited > LoadLimit) $fatal(1, "bank %0d: zeroize not done", bank);
+    end
     @(negedge clk);
   endtask
 
@@ -1019,6 +1053,7 @@ module tb_sjp_keysetup;
   // key store read path through client 2
   task automatic probe_key_store(int address, bit [63:0] expected);
     bit taken;
+    int waited = 0;
     @(negedge clk);
     probe_ks_valid = 1'b1;
     probe_ks_addr  = KS_ADDR_W'(address);
@@ -1026,9 +1061,15 @@ module tb_sjp_keysetup;
       #1;
       taken = ks_req_ready[2];
       @(negedge clk);
+      waited++;
+      if (waited > ProbeLimit) $fatal(1, "key store read at %0d not accepted", address);
     end while (!taken);
     probe_ks_valid = 1'b0;
-    while (!ks_rsp_valid[2]) @(negedge clk);
+    while (!ks_rsp_valid[2]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > ProbeLimit) $fatal(1, "key store read at %0d not answered", address);
+    end
     check(ks_rsp_data[2*64+:64] == expected, $sformatf("key store read at %0d", address));
   endtask
 
@@ -1048,7 +1089,11 @@ module tb_sjp_keysetup;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     reset_end = cycle;
-    while (!ready) @(posedge clk);
+    while (!ready) begin
+      @(posedge clk);
+      if (cycle - reset_end > TableLimit)
+        $fatal(1, "table build not done after %0d cycles", cycle - reset_end);
+    end
     $display("table build after reset: %0d cycles", cycle - reset_end);
     $display("MEASURE table_build_cycles=%0d", cycle - reset_end);
     check_tables();

@@ -59,7 +59,9 @@ make synth-unit TOP=sjp_lane   # synthesis and timing of one unit
 ```
 
 CI runs `bash .ci/run`, which checks the generated tables against their
-generator and runs `make lint elab test formal`.
+generator and runs `make lint elab test formal mutants`. The mutant run
+takes the unchanged objects of the models that `make test` built, so it
+comes last.
 
 ## Verification
 
@@ -94,10 +96,12 @@ assertions of every unit.
   that aborts a job during its result write, which is the missing point.
 - `dv/mutants.tsv` lists 30 deliberate one-line faults, which
   `make mutants` applies to copies of the RTL and runs against their tests.
-  In the last full run 25 were killed, rows 2 and 22 are equivalent
-  (proved with SymbiYosys), row 16 is waived as equivalent with its reason
-  in the table, and rows 4 and 5 ran into the wall-clock limit because the
-  sequencer test had no cycle watchdog, which it has now.
+  In the last full run 27 were killed, rows 2 and 22 are equivalent
+  (proved with SymbiYosys), and row 16 is waived as equivalent with its
+  reason in the table. Row 24 left the table when its line went with the
+  three-slot arbiter, and row 31 was drawn in its place. The run took 26
+  minutes on 2 cores of a busy machine after `make test` had built the
+  models, which is about 50 core-minutes of work.
 
 ## Measured results
 
@@ -149,10 +153,8 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   whole-block run then did not finish within an hour on this machine, and
   only the lane, the sequencer and the reverse converter have been timed
   alone. No layout has been run.
-- `make coverage` and `make mutants` are not part of CI. Coverage was last
-  measured before the abort-during-writeback test and the sequencer's third
-  job slot existed, and the mutant table has not been rerun in full on
-  this tree.
+- `make coverage` is not part of CI. Coverage was last measured before the
+  abort-during-writeback test and the sequencer's third job slot existed.
 - Hold slack at the fast corner is negative on the SRAM macro inputs in
   the synthesis-only timing runs (-0.32 ns), because clocks are ideal
   before clock-tree synthesis. Layout with hold repair has not been run.
