@@ -40,7 +40,12 @@ clock on IHP SG13G2.
 - Channel tables built on chip after every reset, in the lanes.
 - A sequencer with three job slots and a service slot. Dependent phases of
   a product wait on short fences that return at the working-RAM write
-  latency, so the other slots fill the lanes in the meantime.
+  latency, so the other slots fill the lanes in the meantime. Besides the
+  Montgomery product it runs the sum of two products (one reduction for
+  both) and the verify check of the private operation, with constants
+  taken from the N, p or q group of a bank. These two program kinds are
+  tested in the sequencer's own testbench (`seq_large`, `seq_small`) and
+  are not used at the top level yet.
 
 The specification is `doc/interface.rst`, the design is described in
 `doc/architecture.rst`, and `doc/design_review.rst` keeps the design review.
@@ -145,6 +150,12 @@ listed in `dv/known_failures.list`), or a feature not yet built.
 - RSA_PRIVATE (CRT with Garner recombination and verify-after-sign) is not
   built. It completes BAD_COMMAND, and KEY_LOAD of a private key completes
   KEY_INVALID. The RSA-2048 CRT cycle targets are therefore not measured.
+  `doc/interface.rst` and `doc/architecture.rst` already specify both, and
+  the sequencer's part of the private operation is built.
+- Neither zeroization nor reset clears the setup and job vectors in
+  working RAM, so once private keys are built, residues of a private key
+  or job would stay there (case 28 of `doc/design_review.rst`). No port
+  reads that RAM.
 - `make synth` has not completed on the whole large build. It first
   stopped on the flow's RAM size check, which constant tables tripped; they
   are now mapped to logic before that check (`syn/canonicalize.tcl`). A
