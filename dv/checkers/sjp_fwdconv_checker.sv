@@ -20,6 +20,11 @@ module sjp_fwdconv_checker #(
     fc_ks_req_ready,
     fc_ks_req_write,
     fc_ks_req_addr,
+    fc_ks_req_wdata,
+    fill_ks,
+    fill_clear,
+    fill_base,
+    fill_words,
     fc_wr_valid,
     fc_wr_ready,
     fc_wr_addr,
@@ -48,6 +53,11 @@ module sjp_fwdconv_checker #(
   input logic fc_ks_req_ready;
   input logic fc_ks_req_write;
   input logic [KS_ADDR_W-1:0] fc_ks_req_addr;
+  input logic [63:0] fc_ks_req_wdata;
+  input logic fill_ks;
+  input logic fill_clear;
+  input logic [KS_ADDR_W-1:0] fill_base;
+  input logic [WORDS_W-1:0] fill_words;
   input logic [LANES-1:0] fc_wr_valid;
   input logic [LANES-1:0] fc_wr_ready;
   input logic [LANES*WADDR_W-1:0] fc_wr_addr;
@@ -85,11 +95,47 @@ module sjp_fwdconv_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_ks_req_valid && !fc_ks_req_ready |=> fc_ks_req_valid && $stable(
       fc_ks_req_addr
+  ) && $stable(
+      fc_ks_req_write
   ))
   else $error("key store request dropped or changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !fc_ks_req_write)
-  else $error("forward converter wrote the key store");
+  // clear after read
+  // The operand's reads go out in order from its base, and write k of a clear
+  // request zeroes the word of read k after that read, so every word is
+  // cleared exactly once.
+  int  fill_reads;
+  int  clear_writes;
+  wire read_accept = fc_ks_req_valid && fc_ks_req_ready && !fc_ks_req_write && fill_ks;
+  wire write_accept = fc_ks_req_valid && fc_ks_req_ready && fc_ks_req_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_reads   <= 0;
+      clear_writes <= 0;
+    end else if ((fc_req_valid & fc_req_ready) != 2'b00) begin
+      fill_reads   <= 0;
+      clear_writes <= 0;
+    end else begin
+      if (read_accept) fill_reads <= fill_reads + 1;
+      if (write_accept) clear_writes <= clear_writes + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_ks_req_valid && fc_ks_req_write |-> fill_clear && fc_ks_req_wdata == 64'd0 &&
+      clear_writes < fill_reads &&
+      fc_ks_req_addr == fill_base + KS_ADDR_W'(clear_writes))
+  else $error("key store write that is not the clear of a word already read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_ks_req_valid && !fc_ks_req_write && fill_ks |->
+      fc_ks_req_addr == fill_base + KS_ADDR_W'(fill_reads))
+  else $error("operand read out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_done != 2'b00 |-> clear_writes == (fill_clear ? int'(fill_words) : 0))
+  else $error("conversion done with operand words not cleared");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_rs_valid && !fc_rs_ready |=> fc_rs_valid && $stable(
@@ -151,6 +197,11 @@ bind sjp_fwdconv sjp_fwdconv_checker #(
     .fc_ks_req_ready(fc_ks_req_ready),
     .fc_ks_req_write(fc_ks_req_write),
     .fc_ks_req_addr(fc_ks_req_addr),
+    .fc_ks_req_wdata(fc_ks_req_wdata),
+    .fill_ks(fc_state == ST_FILL && fc_src_ks),
+    .fill_clear(fc_clear),
+    .fill_base(fc_src[KS_ADDR_W-1:0]),
+    .fill_words(fc_words),
     .fc_wr_valid(fc_wr_valid),
     .fc_wr_ready(fc_wr_ready),
     .fc_wr_addr(fc_wr_addr),

@@ -9,6 +9,9 @@ module sjp_revconv_checker #(
     rc_req_valid,
     rc_req_ready,
     rc_req_words,
+    rc_req_dst,
+    rc_req_sink_ks,
+    rc_req_exact,
     rc_done,
     rc_rd_valid,
     rc_rd_ready,
@@ -17,6 +20,7 @@ module sjp_revconv_checker #(
     rc_ks_req_ready,
     rc_ks_req_write,
     rc_ks_req_addr,
+    rc_ks_req_wdata,
     rc_wr_req_valid,
     rc_wr_req_ready,
     rc_wr_req_addr,
@@ -40,6 +44,9 @@ module sjp_revconv_checker #(
   input logic rc_req_valid;
   input logic rc_req_ready;
   input logic [WORDS_W-1:0] rc_req_words;
+  input logic [ADDR_W-1:0] rc_req_dst;
+  input logic rc_req_sink_ks;
+  input logic rc_req_exact;
   input logic rc_done;
   input logic rc_rd_valid;
   input logic rc_rd_ready;
@@ -48,6 +55,7 @@ module sjp_revconv_checker #(
   input logic rc_ks_req_ready;
   input logic rc_ks_req_write;
   input logic [KS_ADDR_W-1:0] rc_ks_req_addr;
+  input logic [63:0] rc_ks_req_wdata;
   input logic rc_wr_req_valid;
   input logic rc_wr_req_ready;
   input logic [ADDR_W-1:0] rc_wr_req_addr;
@@ -73,11 +81,12 @@ module sjp_revconv_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rc_ks_req_valid && !rc_ks_req_ready |=> rc_ks_req_valid && $stable(
       rc_ks_req_addr
-  ))
+  ) && $stable(
+      rc_ks_req_write
+  ) && (!rc_ks_req_write || $stable(
+      rc_ks_req_wdata
+  )))
   else $error("key store request dropped or changed while stalled");
-
-  assert property (@(posedge clk) disable iff (!rst_n) !rc_ks_req_write)
-  else $error("reverse converter wrote the key store");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       rc_wr_req_valid && !rc_wr_req_ready |=>
@@ -139,6 +148,55 @@ module sjp_revconv_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) rc_wr_done |-> beats_owed == 0)
   else $error("write response before the last beat");
 
+  // key store results
+  // A sink request writes its words in order from its address, each exactly
+  // once, and touches no AXI channel. An exact request reads no modulus.
+  logic active;
+  logic active_sink;
+  logic active_exact;
+  logic [KS_ADDR_W-1:0] store_next;
+  int stores;
+  wire store_write = rc_ks_req_valid && rc_ks_req_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      active_sink <= 1'b0;
+      active_exact <= 1'b0;
+      store_next <= '0;
+      stores <= 0;
+    end else if (rc_req_valid && rc_req_ready) begin
+      active <= 1'b1;
+      active_sink <= rc_req_sink_ks;
+      active_exact <= rc_req_exact;
+      store_next <= rc_req_dst[KS_ADDR_W-1:0];
+      stores <= 0;
+    end else begin
+      if (rc_done) active <= 1'b0;
+      if (store_write && rc_ks_req_ready) begin
+        store_next <= store_next + 1'b1;
+        stores <= stores + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && active_sink |-> !rc_wr_req_valid && !rc_wr_data_valid)
+  else $error("AXI write during a key store conversion");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_write |-> active && active_sink && rc_ks_req_addr == store_next &&
+      stores < words_requested)
+  else $error("key store write outside the result, or a word written twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_done && active_sink |-> stores == words_requested)
+  else $error("key store conversion done with words unwritten");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && active_exact |-> !rc_ks_req_valid || rc_ks_req_write)
+  else $error("modulus read in an exact conversion");
+
 endmodule
 
 bind sjp_revconv sjp_revconv_checker #(
@@ -151,6 +209,9 @@ bind sjp_revconv sjp_revconv_checker #(
     .rc_req_valid(rc_req_valid),
     .rc_req_ready(rc_req_ready),
     .rc_req_words(rc_req_words),
+    .rc_req_dst(rc_req_dst),
+    .rc_req_sink_ks(rc_req_sink_ks),
+    .rc_req_exact(rc_req_exact),
     .rc_done(rc_done),
     .rc_rd_valid(rc_rd_valid),
     .rc_rd_ready(rc_rd_ready),
@@ -159,6 +220,7 @@ bind sjp_revconv sjp_revconv_checker #(
     .rc_ks_req_ready(rc_ks_req_ready),
     .rc_ks_req_write(rc_ks_req_write),
     .rc_ks_req_addr(rc_ks_req_addr),
+    .rc_ks_req_wdata(rc_ks_req_wdata),
     .rc_wr_req_valid(rc_wr_req_valid),
     .rc_wr_req_ready(rc_wr_req_ready),
     .rc_wr_req_addr(rc_wr_req_addr),

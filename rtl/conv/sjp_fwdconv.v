@@ -4,7 +4,8 @@
 // one Horner engine per lane. Channels go in groups of four slots, ordered
 // (row 0 left, row 0 right, row 1 left, ...), and a group starts only when the
 // result bank it will fill is empty in every lane. The two request ports are
-// served round-robin, one conversion at a time.
+// served round-robin, one conversion at a time. A key store operand can be
+// cleared as it is read, each read followed by a write of zero to its word.
 module sjp_fwdconv #(
     parameter LANES = 32,
     parameter CONTEXTS = 16,
@@ -21,6 +22,7 @@ module sjp_fwdconv #(
     fc_req_rs,
     fc_req_cmp,
     fc_req_cmp_addr,
+    fc_req_clear,
     fc_req_ready,
     fc_done,
     fc_below,
@@ -84,6 +86,7 @@ module sjp_fwdconv #(
   input [PORTS*RS_W-1:0] fc_req_rs;
   input [PORTS-1:0] fc_req_cmp;
   input [PORTS*KS_ADDR_W-1:0] fc_req_cmp_addr;
+  input [PORTS-1:0] fc_req_clear;
   output [PORTS-1:0] fc_req_ready;
   output reg [PORTS-1:0] fc_done;
   output reg [PORTS-1:0] fc_below;
@@ -126,6 +129,9 @@ module sjp_fwdconv #(
   reg [WADDR_W-1:0] fc_vec_base;
   reg fc_cmp;
   reg [KS_ADDR_W-1:0] fc_cmp_addr;
+  reg fc_clear;
+  reg fc_clear_pending;
+  reg [KS_ADDR_W-1:0] fc_clear_addr;
   reg fc_error;
   reg fc_less;
   reg fc_rd_requested;
@@ -152,11 +158,29 @@ module sjp_fwdconv #(
 
   wire fc_ks_reading = fc_filling_ks || (fc_state == ST_COMPARE);
   wire [KS_ADDR_W-1:0] fc_ks_base = (fc_state == ST_COMPARE) ? fc_cmp_addr : fc_src[KS_ADDR_W-1:0];
-  assign fc_ks_req_valid = fc_ks_reading && (fc_ks_issued < {1'b0, fc_words});
-  assign fc_ks_req_addr  = fc_ks_base + {{(KS_ADDR_W - WORDS_W - 1) {1'b0}}, fc_ks_issued};
-  assign fc_ks_req_write = 1'b0;
+  wire fc_ks_read_valid = fc_ks_reading && !fc_clear_pending && (fc_ks_issued < {1'b0, fc_words});
+  assign fc_ks_req_valid = fc_ks_read_valid || fc_clear_pending;
+  assign fc_ks_req_addr = fc_clear_pending ? fc_clear_addr :
+      fc_ks_base + {{(KS_ADDR_W - WORDS_W - 1) {1'b0}}, fc_ks_issued};
+  assign fc_ks_req_write = fc_clear_pending;
   assign fc_ks_req_wdata = {DWORD{1'b0}};
-  wire fc_ks_accept = fc_ks_req_valid && fc_ks_req_ready;
+  wire fc_ks_accept = fc_ks_read_valid && fc_ks_req_ready;
+
+  // clear after read
+  // The write of zero follows its read on the same client, so the key store
+  // performs it after the read, and the read returns the old word.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_clear_pending <= 1'b0;
+      fc_clear_addr <= {KS_ADDR_W{1'b0}};
+    end else if (fc_clear_pending) begin
+      if (fc_ks_req_ready) fc_clear_pending <= 1'b0;
+    end else if (fc_ks_accept && fc_clear && fc_filling_ks) begin
+      fc_clear_pending <= 1'b1;
+      fc_clear_addr <= fc_ks_req_addr;
+    end
+  end
+
   wire fc_ks_fill = fc_filling_ks && fc_ks_rsp_valid;
   wire fc_ks_compare = (fc_state == ST_COMPARE) && fc_ks_rsp_valid;
 
@@ -300,6 +324,7 @@ module sjp_fwdconv #(
       fc_vec_base <= {WADDR_W{1'b0}};
       fc_cmp <= 1'b0;
       fc_cmp_addr <= {KS_ADDR_W{1'b0}};
+      fc_clear <= 1'b0;
       fc_error <= 1'b0;
       fc_less <= 1'b0;
       fc_rd_requested <= 1'b0;
@@ -340,6 +365,7 @@ module sjp_fwdconv #(
             fc_rs_addr <= fc_req_rs[fc_pick*RS_W+:RS_W];
             fc_cmp <= fc_req_cmp[fc_pick];
             fc_cmp_addr <= fc_req_cmp_addr[fc_pick*KS_ADDR_W+:KS_ADDR_W];
+            fc_clear <= fc_req_clear[fc_pick] && fc_req_src_ks[fc_pick];
             fc_error <= 1'b0;
             fc_less <= 1'b0;
             fc_rd_requested <= 1'b0;
@@ -357,7 +383,8 @@ module sjp_fwdconv #(
           end
           if (fc_buffer_write && (fc_buffer_waddr == {B_ADDR_W{1'b0}}))
             fc_rs_data <= fc_buffer_wdata[WORD-1:0];
-          if ((fc_src_ks ? fc_ks_received : fc_fill_count) == {1'b0, fc_words}) begin
+          if (((fc_src_ks ? fc_ks_received : fc_fill_count) == {1'b0, fc_words}) &&
+              !fc_clear_pending) begin
             fc_ks_issued <= {(WORDS_W + 1) {1'b0}};
             fc_ks_received <= {(WORDS_W + 1) {1'b0}};
             compare_done_count <= {(WORDS_W + 1) {1'b0}};

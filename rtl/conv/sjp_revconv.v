@@ -4,6 +4,8 @@
 // key store, then run the mixed-radix digits and the reconstruction. An abort
 // before the write request stops every step and waits for the pipelines to
 // drain, and an abort after it sends the remaining beats without strobes.
+// For the private operation a request can instead write its words into the
+// key store, which no abort stops, and can skip the reduction.
 module sjp_revconv #(
     parameter LANES = 32,
     parameter CONTEXTS = 16,
@@ -17,6 +19,8 @@ module sjp_revconv #(
     rc_req_words,
     rc_req_n_addr,
     rc_req_dst,
+    rc_req_sink_ks,
+    rc_req_exact,
     rc_req_ready,
     rc_done,
     rc_bus_error,
@@ -74,6 +78,8 @@ module sjp_revconv #(
   input [WORDS_W-1:0] rc_req_words;
   input [KS_ADDR_W-1:0] rc_req_n_addr;
   input [ADDR_W-1:0] rc_req_dst;
+  input rc_req_sink_ks;
+  input rc_req_exact;
   output rc_req_ready;
   output reg rc_done;
   output reg rc_bus_error;
@@ -109,6 +115,9 @@ module sjp_revconv #(
   reg [WORDS_W-1:0] rc_words;
   reg [KS_ADDR_W-1:0] rc_n_addr;
   reg [ADDR_W-1:0] rc_dst;
+  reg rc_sink_ks;
+  reg rc_exact;
+  reg [KS_ADDR_W-1:0] rc_store_addr;
   reg [CH_W-1:0] rc_read_issued;
   reg [CH_W-1:0] rc_read_received;
   reg rc_write_requested;
@@ -128,11 +137,17 @@ module sjp_revconv #(
   wire rc_rec_result_ready;
   wire rc_rec_out_valid;
   wire [DWORD-1:0] rc_rec_out_data;
+  wire rc_rec_ks_req_valid;
+  wire [KS_ADDR_W-1:0] rc_rec_ks_req_addr;
 
   wire rc_accept = rc_req_valid && rc_req_ready;
-  wire rc_stopping = rc_abort && ((rc_state == ST_LOAD) || (rc_state == ST_DIGITS) ||
+  wire rc_halt = rc_abort && !rc_sink_ks;
+  wire rc_stopping = rc_halt && ((rc_state == ST_LOAD) || (rc_state == ST_DIGITS) ||
       (rc_state == ST_BUILD));
   wire rc_write_phase = (rc_state == ST_WRITE);
+  wire rc_storing = rc_write_phase && rc_sink_ks;
+  wire rc_store_valid = rc_storing && rc_rec_out_valid;
+  wire rc_store_accept = rc_store_valid && rc_ks_req_ready;
 
   // channel count of the class
   wire [CH_W-1:0] rc_req_channels = ({{(CH_W - CLASS_W) {1'b0}}, rc_req_class} << LANE_BITS) + 1'b1;
@@ -146,7 +161,7 @@ module sjp_revconv #(
   // lane reads, one channel each
   // A read already offered stays offered through an abort until it is taken.
   reg rc_read_held;
-  assign rc_rd_valid = ((rc_state == ST_LOAD) && !rc_abort && (rc_read_issued < rc_k)) ||
+  assign rc_rd_valid = ((rc_state == ST_LOAD) && !rc_halt && (rc_read_issued < rc_k)) ||
       rc_read_held;
   assign rc_rd_addr = rc_vec_base + {{(WADDR_W - CH_W + LANE_BITS) {1'b0}},
                                      rc_read_issued[CH_W-1:LANE_BITS]};
@@ -171,12 +186,24 @@ module sjp_revconv #(
       rc_read_held <= 1'b0;
     end else begin
       rc_read_held <= rc_rd_valid && !rc_rd_ready;
-      rc_load_valid <= rc_rd_data_valid && (rc_state == ST_LOAD) && !rc_abort;
+      rc_load_valid <= rc_rd_data_valid && (rc_state == ST_LOAD) && !rc_halt;
       rc_load_channel <= rc_read_received;
     end
   end
 
   always @(posedge clk) rc_load_data <= rc_lane_word;
+
+  // The two mode bits load from a decode of rc_state rather than from rc_idle,
+  // which keeps them off the request fan-out net.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_sink_ks <= 1'b0;
+      rc_exact   <= 1'b0;
+    end else if (rc_state == ST_IDLE) begin
+      rc_sink_ks <= rc_req_sink_ks;
+      rc_exact   <= rc_req_exact;
+    end
+  end
 
   // control
   // While idle, the request fields are loaded every cycle and the counters
@@ -242,8 +269,10 @@ module sjp_revconv #(
         end
         ST_WRITE: begin
           if (rc_wr_req_valid && rc_wr_req_ready) rc_write_requested <= 1'b1;
-          if (rc_wr_data_valid && rc_wr_data_ready) rc_beats <= rc_beats + 1'b1;
+          if ((rc_wr_data_valid && rc_wr_data_ready) || rc_store_accept)
+            rc_beats <= rc_beats + 1'b1;
           if (rc_write_requested && (rc_beats == {1'b0, rc_words})) rc_state <= ST_RESPONSE;
+          if (rc_sink_ks && (rc_beats == {1'b0, rc_words})) rc_state <= ST_DONE;
         end
         ST_RESPONSE: begin
           if (rc_wr_done) begin
@@ -265,7 +294,7 @@ module sjp_revconv #(
   end
 
   // write client
-  assign rc_wr_req_valid = rc_write_phase && !rc_write_requested;
+  assign rc_wr_req_valid = rc_write_phase && !rc_sink_ks && !rc_write_requested;
   assign rc_wr_req_addr = rc_dst;
   assign rc_wr_req_words = {1'b0, rc_words};
   assign rc_wr_data_valid = rc_write_phase && rc_write_requested && rc_rec_out_valid;
@@ -280,9 +309,19 @@ module sjp_revconv #(
     else if (rc_abort && (!rc_wr_data_valid || rc_wr_data_ready)) rc_strobe_off <= 1'b1;
   end
 
-  // key store is read only
-  assign rc_ks_req_write = 1'b0;
-  assign rc_ks_req_wdata = {DWORD{1'b0}};
+  // key store client
+  // The reconstruction reads the modulus, and a result for the key store goes
+  // out on the same client once every read has returned.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rc_store_addr <= {KS_ADDR_W{1'b0}};
+    else if (!rc_write_phase) rc_store_addr <= rc_dst[KS_ADDR_W-1:0];
+    else if (rc_store_accept) rc_store_addr <= rc_store_addr + 1'b1;
+  end
+
+  assign rc_ks_req_valid = rc_rec_ks_req_valid || rc_store_valid;
+  assign rc_ks_req_write = rc_storing;
+  assign rc_ks_req_addr  = rc_storing ? rc_store_addr : rc_rec_ks_req_addr;
+  assign rc_ks_req_wdata = rc_rec_out_data;
 
   sjp_revconv_mrc #(
       .LANES(LANES),
@@ -315,6 +354,7 @@ module sjp_revconv #(
       .rec_scan_start(rc_scan_start),
       .rec_n_addr(rc_n_addr),
       .rec_words(rc_words),
+      .rec_exact(rc_exact),
       .rec_build_start((rc_state == ST_DIGITS) && !rc_stopping && rc_mrc_done),
       .rec_channels(rc_k),
       .rec_abort(rc_stopping || (rc_state == ST_DRAIN)),
@@ -323,14 +363,14 @@ module sjp_revconv #(
       .rec_digit_rd_en(rc_digit_rd_en),
       .rec_digit_rd_addr(rc_digit_rd_addr),
       .rec_digit_rd_data(rc_digit_rd_data),
-      .rec_ks_req_valid(rc_ks_req_valid),
-      .rec_ks_req_addr(rc_ks_req_addr),
+      .rec_ks_req_valid(rc_rec_ks_req_valid),
+      .rec_ks_req_addr(rc_rec_ks_req_addr),
       .rec_ks_req_ready(rc_ks_req_ready),
       .rec_ks_rsp_valid(rc_ks_rsp_valid),
       .rec_ks_rsp_data(rc_ks_rsp_data),
       .rec_out_valid(rc_rec_out_valid),
       .rec_out_data(rc_rec_out_data),
-      .rec_out_ready(rc_write_phase && rc_write_requested && rc_wr_data_ready)
+      .rec_out_ready((rc_write_phase && rc_write_requested && rc_wr_data_ready) || rc_store_accept)
   );
 
 endmodule

@@ -3,7 +3,7 @@
 // X - (q+1)*N together, 64 bits per cycle, with a signed borrow from word to
 // word. The pair waits in the result buffer until the sign of the second is
 // known at the top word, then the chosen words stream out through a small
-// FIFO.
+// FIFO. An exact pass takes every word of N as zero, so X goes through as is.
 module sjp_revconv_final #(
     parameter LANES = 32,
     parameter CONTEXTS = 16,
@@ -14,6 +14,7 @@ module sjp_revconv_final #(
     fin_words,
     fin_quotient,
     fin_clear,
+    fin_exact,
     fin_pass,
     fin_abort,
     fin_rsp_valid,
@@ -49,6 +50,7 @@ module sjp_revconv_final #(
   input [WORDS_W-1:0] fin_words;
   input [Q_BITS-1:0] fin_quotient;
   input fin_clear;
+  input fin_exact;
   input fin_pass;
   input fin_abort;
   input fin_rsp_valid;
@@ -187,6 +189,7 @@ module sjp_revconv_final #(
   reg [9:0] final_high_bits_g7;
   reg final_first_g1;
   reg final_first_g2;
+  reg final_zero_n_g1;
 
   // Borrow into the next word. Only the low 10 bits see the borrow itself, and
   // the middle bits move by at most one, so the next borrow is picked from two
@@ -197,7 +200,7 @@ module sjp_revconv_final #(
     input [73:0] difference;
     input [9:0] borrow;
     reg [11:0] low_sum;
-    reg [9:0] top;
+    reg [ 9:0] top;
     begin
       low_sum = {2'b00, difference[9:0]} + {{2{borrow[9]}}, borrow};
       if (low_sum[11] && (difference[63:10] == {54{1'b0}})) top = difference[73:64] - 10'd1;
@@ -208,7 +211,7 @@ module sjp_revconv_final #(
     end
   endfunction
 
-  wire [DWORD-1:0] final_n_word_g1 = final_tail_g1 ? {DWORD{1'b0}} : final_n_g1;
+  wire [DWORD-1:0] final_n_word_g1 = final_zero_n_g1 ? {DWORD{1'b0}} : final_n_g1;
   wire [21:0] final_low_step_g6 = borrow_step(
       final_low_g6, final_first_g6 ? 10'd0 : final_low_borrow
   );
@@ -252,12 +255,14 @@ module sjp_revconv_final #(
 
   always @(posedge clk) begin
     final_tail_g1 <= final_tail;
+    final_zero_n_g1 <= final_tail || fin_exact;
     final_first_g1 <= (final_count == {(WORDS_W + 1) {1'b0}});
     final_index_g1 <= final_count[B_ADDR_W-1:0];
     final_n_g1 <= fin_n_data;
 
-    // N has no word at the tail, and the register selects it there. The
-    // multiple q*N starts here as partial products of 32x4 bits.
+    // N has no word at the tail or in an exact pass, and a register of its own
+    // selects zero there. The multiple q*N starts here as partial products of
+    // 32x4 bits.
     final_tail_g2 <= final_tail_g1;
     final_first_g2 <= final_first_g1;
     final_index_g2 <= final_index_g1;
@@ -312,9 +317,7 @@ module sjp_revconv_final #(
     final_high_middle_g7 <= final_high_g6[63:10];
 
     b_wr_addr <= final_index_g7;
-    b_wr_data <= {
-      final_low_sum_g7, final_low_bits_g7, final_high_sum_g7, final_high_bits_g7
-    };
+    b_wr_data <= {final_low_sum_g7, final_low_bits_g7, final_high_sum_g7, final_high_bits_g7};
   end
 
   // output FIFO
@@ -331,8 +334,8 @@ module sjp_revconv_final #(
       out_head <= 2'd0;
       out_tail <= 2'd0;
     end else begin
-      out_read_s1 <= out_issue;
-      out_read_s2 <= out_read_s1;
+      out_read_s1  <= out_issue;
+      out_read_s2  <= out_read_s1;
       out_write_s2 <= {{(OUT_DEPTH - 1) {1'b0}}, out_read_s1} << out_next_tail;
       if (out_read_s2) out_tail <= out_tail + 2'd1;
       if (out_pop) out_head <= out_head + 2'd1;
@@ -341,8 +344,7 @@ module sjp_revconv_final #(
     end
   end
 
-  wire [DWORD-1:0] out_word = final_select_high ? b_rd_data[DWORD-1:0] :
-      b_rd_data[2*DWORD-1:DWORD];
+  wire [DWORD-1:0] out_word = final_select_high ? b_rd_data[DWORD-1:0] : b_rd_data[2*DWORD-1:DWORD];
   integer entry;
 
   always @(posedge clk) begin

@@ -3,7 +3,8 @@
 // X*(2^32 - c_i) is X shifted up by 32 bits less c_i*X. The quotient
 // q = floor(X / N) is estimated from the top bits of X and N so that X - q*N
 // lies in [0, 2N). This module also scans N in the key store and sequences
-// the final reduction, which sjp_revconv_final carries out.
+// the final reduction, which sjp_revconv_final carries out. An exact request
+// skips the scan and the quotient, and passes X through with N taken as zero.
 module sjp_revconv_recon #(
     parameter LANES = 32,
     parameter CONTEXTS = 16,
@@ -14,6 +15,7 @@ module sjp_revconv_recon #(
     rec_scan_start,
     rec_n_addr,
     rec_words,
+    rec_exact,
     rec_build_start,
     rec_channels,
     rec_abort,
@@ -82,6 +84,7 @@ module sjp_revconv_recon #(
   input rec_scan_start;
   input [KS_ADDR_W-1:0] rec_n_addr;
   input [WORDS_W-1:0] rec_words;
+  input rec_exact;
   input rec_build_start;
   input [CH_W-1:0] rec_channels;
   input rec_abort;
@@ -102,18 +105,31 @@ module sjp_revconv_recon #(
   reg [2:0] rec_state;
   reg [KS_ADDR_W-1:0] rec_n_base;
   reg [WORDS_W-1:0] rec_w;
+  reg rec_exact_mode;
 
   // key store requests and responses
   reg [WORDS_W:0] rec_ks_issued;
   reg [WORDS_W:0] rec_ks_received;
   reg [3:0] rec_ks_pending;
   wire scan_reading;
-  wire rec_ks_reading = (scan_reading || (rec_state == ST_FINAL)) && !rec_abort;
+  wire rec_ks_reading = (scan_reading || ((rec_state == ST_FINAL) && !rec_exact_mode)) &&
+      !rec_abort;
   // A request already offered stays offered through an abort until it is taken.
   reg rec_ks_held;
   assign rec_ks_req_valid = (rec_ks_reading && (rec_ks_issued < {1'b0, rec_w})) || rec_ks_held;
   assign rec_ks_req_addr  = rec_n_base + {{(KS_ADDR_W - WORDS_W - 1) {1'b0}}, rec_ks_issued};
   wire rec_ks_accept = rec_ks_req_valid && rec_ks_req_ready;
+
+  // In an exact pass a local tick stands in for each word of N, one cycle
+  // after its issue like a registered response.
+  wire rec_exact_issue = (rec_state == ST_FINAL) && rec_exact_mode && !rec_abort &&
+      (rec_ks_issued < {1'b0, rec_w});
+  reg rec_exact_tick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_exact_tick <= 1'b0;
+    else rec_exact_tick <= rec_exact_issue;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rec_ks_held <= 1'b0;
@@ -139,7 +155,7 @@ module sjp_revconv_recon #(
   ) u_scan (
       .clk(clk),
       .rst_n(rst_n),
-      .scn_start(rec_scan_start),
+      .scn_start(rec_scan_start && !rec_exact),
       .scn_abort(rec_abort),
       .scn_rsp_valid(rec_ks_rsp_valid),
       .scn_rsp_index(rec_ks_received[R_ADDR_W-1:0]),
@@ -152,14 +168,16 @@ module sjp_revconv_recon #(
       .scn_divisor(scan_divisor)
   );
 
-  // the job's modulus and length
+  // the job's modulus, length and mode
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_n_base <= {KS_ADDR_W{1'b0}};
       rec_w <= {WORDS_W{1'b0}};
+      rec_exact_mode <= 1'b0;
     end else if (rec_scan_start) begin
       rec_n_base <= rec_n_addr;
       rec_w <= rec_words;
+      rec_exact_mode <= rec_exact;
     end
   end
 
@@ -186,6 +204,7 @@ module sjp_revconv_recon #(
   wire [CH_W-1:0] horner_span = (horner_words > STEP_GAP) ? horner_words : STEP_GAP;
   wire horner_issue = (rec_state == ST_HORNER) && !rec_abort && (horner_cycle < horner_words);
   wire horner_step_end = (rec_state == ST_HORNER) && (horner_cycle == horner_span - 1'b1);
+  wire rec_settled = (rec_state == ST_SETTLE) && (settle_count >= STEP_GAP);
 
   // quotient estimate
   wire [DWORD-1:0] rec_r_rd_data;
@@ -270,11 +289,11 @@ module sjp_revconv_recon #(
   always @(posedge clk) begin
     if (divide_load) begin
       divide_remainder <= {3'b000, top_window_bits};
-      divide_shifted <= {{(XTOP_BITS + 2 - D_W) {1'b0}}, scan_divisor} << (Q_BITS - 1);
+      divide_shifted   <= {{(XTOP_BITS + 2 - D_W) {1'b0}}, scan_divisor} << (Q_BITS - 1);
     end else if (divide_run) begin
       divide_remainder <= divide_next;
-      divide_quotient <= {divide_quotient[Q_BITS-2:0], !divide_next[XTOP_BITS+2]};
-      divide_shifted <= divide_shifted >> 1;
+      divide_quotient  <= {divide_quotient[Q_BITS-2:0], !divide_next[XTOP_BITS+2]};
+      divide_shifted   <= divide_shifted >> 1;
     end
   end
 
@@ -291,8 +310,8 @@ module sjp_revconv_recon #(
       rec_ks_issued <= {(WORDS_W + 1) {1'b0}};
       rec_ks_received <= {(WORDS_W + 1) {1'b0}};
     end else begin
-      if (rec_ks_accept) rec_ks_issued <= rec_ks_issued + 1'b1;
-      if (rec_ks_rsp_valid) rec_ks_received <= rec_ks_received + 1'b1;
+      if (rec_ks_accept || rec_exact_issue) rec_ks_issued <= rec_ks_issued + 1'b1;
+      if (rec_ks_rsp_valid || rec_exact_tick) rec_ks_received <= rec_ks_received + 1'b1;
       if (rec_scan_start) begin
         rec_ks_issued   <= {(WORDS_W + 1) {1'b0}};
         rec_ks_received <= {(WORDS_W + 1) {1'b0}};
@@ -324,7 +343,11 @@ module sjp_revconv_recon #(
           end
           ST_SETTLE: begin
             settle_count <= settle_count + 4'd1;
-            if ((settle_count >= STEP_GAP) && scan_done) begin
+            if (rec_settled && rec_exact_mode) begin
+              rec_state <= ST_FINAL;
+              rec_ks_issued <= {(WORDS_W + 1) {1'b0}};
+              rec_ks_received <= {(WORDS_W + 1) {1'b0}};
+            end else if (rec_settled && scan_done) begin
               rec_state <= ST_TOP_READ;
               top_read_count <= 2'd0;
             end
@@ -511,10 +534,12 @@ module sjp_revconv_recon #(
       .rst_n(rst_n),
       .fin_words(rec_w),
       .fin_quotient(divide_quotient),
-      .fin_clear((rec_state == ST_DIVIDE) && !rec_abort && (divide_count == 4'd0)),
+      .fin_clear(!rec_abort && (((rec_state == ST_DIVIDE) && (divide_count == 4'd0)) ||
+                 (rec_settled && rec_exact_mode))),
+      .fin_exact(rec_exact_mode),
       .fin_pass(rec_state == ST_FINAL),
       .fin_abort(rec_abort),
-      .fin_rsp_valid(rec_ks_rsp_valid),
+      .fin_rsp_valid(rec_ks_rsp_valid || rec_exact_tick),
       .fin_rsp_all(rec_ks_received == {1'b0, rec_w}),
       .fin_n_data(rec_ks_rsp_data),
       .fin_x_data(rec_r_rd_data),

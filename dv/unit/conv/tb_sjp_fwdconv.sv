@@ -27,6 +27,7 @@ module tb_sjp_fwdconv;
   logic [PORTS*RS_W-1:0] fc_req_rs;
   logic [PORTS-1:0] fc_req_cmp;
   logic [PORTS*KS_ADDR_W-1:0] fc_req_cmp_addr;
+  logic [PORTS-1:0] fc_req_clear;
   logic [PORTS-1:0] fc_req_ready;
   logic [PORTS-1:0] fc_done;
   logic [PORTS-1:0] fc_below;
@@ -72,6 +73,7 @@ module tb_sjp_fwdconv;
       .fc_req_rs(fc_req_rs),
       .fc_req_cmp(fc_req_cmp),
       .fc_req_cmp_addr(fc_req_cmp_addr),
+      .fc_req_clear(fc_req_clear),
       .fc_req_ready(fc_req_ready),
       .fc_done(fc_done),
       .fc_below(fc_below),
@@ -107,9 +109,11 @@ module tb_sjp_fwdconv;
   always @(posedge clk) cycle <= cycle + 1;
 
   // key store
+  // A read takes its word when it is accepted and a write lands then, which
+  // keeps the order of the single-port store.
   logic [63:0] key_store[KS_DEPTH];
   logic [KS_LATENCY:1] ks_pipe_valid;
-  logic [KS_ADDR_W-1:0] ks_pipe_addr[KS_LATENCY:1];
+  logic [63:0] ks_pipe_data[KS_LATENCY:1];
   logic ks_ready_q;
   int ks_writes = 0;
 
@@ -119,18 +123,21 @@ module tb_sjp_fwdconv;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ks_pipe_valid <= '0;
     else begin
-      ks_pipe_valid[1] <= fc_ks_req_valid && fc_ks_req_ready;
-      ks_pipe_addr[1]  <= fc_ks_req_addr;
-      if (fc_ks_req_valid && fc_ks_req_ready && fc_ks_req_write) ks_writes <= ks_writes + 1;
+      ks_pipe_valid[1] <= fc_ks_req_valid && fc_ks_req_ready && !fc_ks_req_write;
+      ks_pipe_data[1]  <= key_store[fc_ks_req_addr];
+      if (fc_ks_req_valid && fc_ks_req_ready && fc_ks_req_write) begin
+        key_store[fc_ks_req_addr] <= fc_ks_req_wdata;
+        ks_writes <= ks_writes + 1;
+      end
       for (int stage = 2; stage <= KS_LATENCY; stage++) begin
         ks_pipe_valid[stage] <= ks_pipe_valid[stage-1];
-        ks_pipe_addr[stage]  <= ks_pipe_addr[stage-1];
+        ks_pipe_data[stage]  <= ks_pipe_data[stage-1];
       end
     end
   end
 
   assign fc_ks_rsp_valid = ks_pipe_valid[KS_LATENCY];
-  assign fc_ks_rsp_data  = key_store[ks_pipe_addr[KS_LATENCY]];
+  assign fc_ks_rsp_data  = ks_pipe_data[KS_LATENCY];
 
   // AXI read client: serves the operand of the current case
   logic [63:0] axi_words[$];
@@ -248,10 +255,13 @@ module tb_sjp_fwdconv;
   endtask
 
   int request_accepts[PORTS] = '{0, 0};
-  always @(posedge clk)
+  int done_count = 0;
+  always @(posedge clk) begin
     for (int port = 0; port < PORTS; port++)
-      if (fc_req_valid[port] && fc_req_ready[port])
-        request_accepts[port] <= request_accepts[port] + 1;
+    if (fc_req_valid[port] && fc_req_ready[port])
+      request_accepts[port] <= request_accepts[port] + 1;
+    if (fc_done != '0) done_count <= done_count + 1;
+  end
 
   // Cycle watchdogs. The converter is idle when a case starts, so it takes the
   // request within a few cycles. A conversion needs 15 to 25 cycles per 64-bit
@@ -266,11 +276,12 @@ module tb_sjp_fwdconv;
   int failed = 0;
   longint measured_cycles;
 
-  task automatic run_case(input string name, input int port, input int bits, input bit from_ks,
-                          input bit compare, input operand_t value, input operand_t limit,
-                          input int error_beat);
-    int classes = (bits + 32 * LANES - 1) / (32 * LANES);
-    int words = bits / 64;
+  // one conversion of words words into the given class; a clear request
+  // must leave every operand word zero and the rest of the key store as it was
+  task automatic run_conversion(input string name, input int port, input int classes,
+                                input int words, input bit from_ks, input bit compare,
+                                input bit clear, input operand_t value, input operand_t limit,
+                                input int error_beat);
     int vec = $urandom_range(NVEC - 1);
     int rs = $urandom_range(RS_DEPTH - 1);
     int src_ks = $urandom_range(KS_DEPTH - words);
@@ -284,6 +295,8 @@ module tb_sjp_fwdconv;
     int accepts_before;
     bit reset_seen = 1'b0;
     int waited = 0;
+    logic [63:0] snapshot[KS_DEPTH];
+    int writes_before = ks_writes;
 
     do
       cmp_ks = $urandom_range(KS_DEPTH - words);
@@ -293,6 +306,8 @@ module tb_sjp_fwdconv;
       if (from_ks) key_store[src_ks+word] = value[word];
       key_store[cmp_ks+word] = limit[word];
     end
+    snapshot = key_store;
+    if (from_ks && clear) for (int word = 0; word < words; word++) snapshot[src_ks+word] = '0;
     axi_words.delete();
     for (int word = 0; word < words; word++) axi_words.push_back(value[word]);
     axi_error_beat = error_beat;
@@ -314,6 +329,7 @@ module tb_sjp_fwdconv;
     fc_req_rs[port*RS_W+:RS_W] <= RS_W'(rs);
     fc_req_cmp[port] <= compare;
     fc_req_cmp_addr[port*KS_ADDR_W+:KS_ADDR_W] <= KS_ADDR_W'(cmp_ks);
+    fc_req_clear[port] <= clear;
     accepts_before = request_accepts[port];
     fc_req_valid[port] <= 1'b1;
     do begin
@@ -322,6 +338,8 @@ module tb_sjp_fwdconv;
       if (waited > RequestLimit) $fatal(1, "%s: port %0d request not accepted", name, port);
     end while (request_accepts[port] == accepts_before);
     fc_req_valid[port] <= 1'b0;
+    // the request is taken at the accept
+    fc_req_clear[port] <= 1'($urandom);
     start_cycle = cycle;
     fork
       begin
@@ -341,7 +359,7 @@ module tb_sjp_fwdconv;
       end
       begin
         repeat (WordLimit * words) @(posedge clk);
-        $fatal(1, "%s: port %0d S=%0d not done after %0d cycles", name, port, bits,
+        $fatal(1, "%s: port %0d %0d words not done after %0d cycles", name, port, words,
                WordLimit * words);
       end
     join_any
@@ -364,7 +382,11 @@ module tb_sjp_fwdconv;
       int seen_writes = 0;
       if (!from_ks && (axi_requests != 1 || axi_bad_requests != 0)) reason = "AXI request";
       if (from_ks && axi_requests != 0) reason = "AXI used for a key store source";
-      if (ks_writes != 0) reason = "key store written";
+      if (ks_writes - writes_before != ((from_ks && clear) ? words : 0))
+        reason = $sformatf("%0d key store writes", ks_writes - writes_before);
+      for (int address = 0; address < KS_DEPTH; address++)
+      if (key_store[address] !== snapshot[address])
+        reason = $sformatf("key store word %0d is %h", address, key_store[address]);
       if (got_error != (error_beat >= 0 && !from_ks)) reason = "bus error flag";
       if (got_error) begin
         for (int lane = 0; lane < LANES; lane++)
@@ -388,7 +410,115 @@ module tb_sjp_fwdconv;
     if (reason == "") passed++;
     else begin
       failed++;
-      $display("FAIL %s: port %0d S=%0d %s", name, port, bits, reason);
+      $display("FAIL %s: port %0d, class %0d, %0d words: %s", name, port, classes, words, reason);
+    end
+  endtask
+
+  function automatic int class_of(int bits);
+    return (bits + 32 * LANES - 1) / (32 * LANES);
+  endfunction
+
+  // an operand of S bits in its own class
+  task automatic run_case(input string name, input int port, input int bits, input bit from_ks,
+                          input bit compare, input operand_t value, input operand_t limit,
+                          input int error_beat);
+    run_conversion(name, port, class_of(bits), bits / 64, from_ks, compare, 1'b0, value, limit,
+                   error_beat);
+  endtask
+
+  localparam STREAM_MAX = 16;
+
+  // The valid bits change in one assignment per request, and the offer stays
+  // up after its accept until the next one replaces it. Verilator commits
+  // nonblocking assignments from different lines in the order of the lines,
+  // so a drop and a raise in the same time step would leave the bit low.
+  task automatic offer_key_store_request(input int port, input int src, input int words,
+                                         input int classes, input int vec, input bit compare,
+                                         input int cmp_addr, input bit clear);
+    int accepts_before = request_accepts[port];
+    fc_req_src_ks[port] <= 1'b1;
+    fc_req_src[port*ADDR_W+:ADDR_W] <= ADDR_W'(src);
+    fc_req_words[port*WORDS_W+:WORDS_W] <= WORDS_W'(words);
+    fc_req_class[port*CLASS_W+:CLASS_W] <= CLASS_W'(classes);
+    fc_req_vec[port*VEC_W+:VEC_W] <= VEC_W'(vec);
+    fc_req_rs[port*RS_W+:RS_W] <= RS_W'(vec);
+    fc_req_cmp[port] <= compare;
+    fc_req_cmp_addr[port*KS_ADDR_W+:KS_ADDR_W] <= KS_ADDR_W'(cmp_addr);
+    fc_req_clear[port] <= clear;
+    fc_req_valid <= PORTS'(1) << port;
+    do @(posedge clk); while (request_accepts[port] == accepts_before);
+  endtask
+
+  // Key store requests from both ports, with and without clear, each
+  // presented after the previous accept so that it waits for the converter.
+  task automatic run_stream(input string name, input int count);
+    int ports[STREAM_MAX];
+    int classes[STREAM_MAX];
+    int words[STREAM_MAX];
+    int srcs[STREAM_MAX];
+    bit clears[STREAM_MAX];
+    operand_t values[STREAM_MAX];
+    logic [63:0] snapshot[KS_DEPTH];
+    int done_before;
+    int expected_writes = 0;
+    int seen_writes = 0;
+    int clear_words = 0;
+    int writes_before;
+    string reason = "";
+
+    for (int address = 0; address < KS_DEPTH; address++) key_store[address] = {$urandom, $urandom};
+    for (int lane = 0; lane < LANES; lane++)
+      for (int address = 0; address < WRAM_DEPTH; address++) lane_writes[lane][address] = 0;
+    for (int item = 0; item < count; item++) begin
+      int bits = 1024 + 512 * $urandom_range((MAX_BITS - 1024) / 512);
+      ports[item] = $urandom_range(1);
+      classes[item] = class_of(bits);
+      // full operands, and the private scratch values h and a_q
+      words[item] = (item % 3 == 0) ? bits / 64 : bits / 128 + item % 2;
+      srcs[item] = item * OPERAND_WORDS;
+      clears[item] = (item % 3 != 2);
+      values[item] = random_operand(words[item]);
+      for (int word = 0; word < words[item]; word++)
+      key_store[srcs[item]+word] = values[item][word];
+      clear_words += clears[item] ? words[item] : 0;
+    end
+    snapshot = key_store;
+    for (int item = 0; item < count; item++)
+      if (clears[item])
+        for (int word = 0; word < words[item]; word++) snapshot[srcs[item]+word] = '0;
+    writes_before = ks_writes;
+
+    @(posedge clk);
+    done_before = done_count;
+    for (int item = 0; item < count; item++)
+      offer_key_store_request(ports[item], srcs[item], words[item], classes[item], item,
+                              item % 4 == 1, count * OPERAND_WORDS, clears[item]);
+    fc_req_valid <= '0;
+    for (int waited = 0; done_count != done_before + count; waited++) begin
+      if (waited == count * 5000) begin
+        reason = "timeout";
+        break;
+      end
+      @(negedge clk);
+    end
+    @(posedge clk);
+
+    if (reason == "") begin
+      for (int item = 0; item < count; item++)
+      check_vector(values[item], words[item], classes[item], item, expected_writes, reason);
+      for (int lane = 0; lane < LANES; lane++)
+      for (int address = 0; address < WRAM_DEPTH; address++)
+      seen_writes += lane_writes[lane][address];
+      if (seen_writes != expected_writes) reason = "lane write count";
+      if (ks_writes - writes_before != clear_words) reason = "key store write count";
+      for (int address = 0; address < KS_DEPTH; address++)
+      if (key_store[address] !== snapshot[address])
+        reason = $sformatf("key store word %0d is %h", address, key_store[address]);
+    end
+    if (reason == "") passed++;
+    else begin
+      failed++;
+      $display("FAIL %s: %s", name, reason);
     end
   endtask
 
@@ -415,6 +545,7 @@ module tb_sjp_fwdconv;
     fc_req_rs = '0;
     fc_req_cmp = '0;
     fc_req_cmp_addr = '0;
+    fc_req_clear = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
@@ -440,6 +571,28 @@ module tb_sjp_fwdconv;
         error_beat = int'($urandom % words);
         run_case("bus error", error_beat % 2, bits, 1'b0, 1'b1, value, limit, error_beat);
       end
+    end
+
+    // private scratch values cleared as they are read: h (S/128 words), a_q
+    // (S/128 + 1 words) and a whole operand, into N's class
+    for (int bits = 1024; bits <= MAX_BITS; bits += 512) begin
+      automatic int classes = class_of(bits);
+      for (int trial = 0; trial < 2; trial++) begin
+        automatic operand_t limit = random_operand(bits / 64);
+        run_conversion("clear h", trial, classes, bits / 128, 1'b1, 1'b0, 1'b1, random_operand(
+                       bits / 128), limit, -1);
+        run_conversion("clear a_q", trial, classes, bits / 128 + 1, 1'b1, 1'b0, 1'b1,
+                       random_operand(bits / 128 + 1), limit, -1);
+        run_conversion("clear with compare", 1 - trial, classes, bits / 64, 1'b1, 1'b1, 1'b1,
+                       random_operand(bits / 64), limit, -1);
+      end
+      // the halves of the input, S/128 words each, into the primes' class
+      for (int port = 0; port < 2; port++)
+      run_conversion("half into the primes' class", port, class_of(bits / 2), bits / 128, 1'b0,
+                     1'b0, 1'b0, random_operand(bits / 128), random_operand(bits / 128), -1);
+      // clear has no effect on an AXI operand
+      run_conversion("clear over AXI", 0, classes, bits / 64, 1'b0, 1'b1, 1'b1, random_operand(
+                     bits / 64), random_operand(bits / 64), -1);
     end
 
     // both ports at once: served one after the other
@@ -499,6 +652,9 @@ module tb_sjp_fwdconv;
       end
     end
 
+    // back to back, with and without clear
+    run_stream("back to back", 12);
+
     // resets in mid-traffic, each followed by a request in the first cycle
     for (int trial = 0; trial < 4; trial++) begin
       automatic operand_t value = random_operand(MAX_BITS / 64);
@@ -516,6 +672,13 @@ module tb_sjp_fwdconv;
       $display("forward conversion, 2048 bits, LANES=%0d: %0d cycles", LANES, measured_cycles);
       run_case("2048 timing compare", 0, 2048, 1'b0, 1'b1, value, value, -1);
       $display("forward conversion with compare, 2048 bits, LANES=%0d: %0d cycles", LANES,
+               measured_cycles);
+      run_case("2048 timing key store", 0, 2048, 1'b1, 1'b0, value, value, -1);
+      $display("forward conversion from the key store, 2048 bits, LANES=%0d: %0d cycles", LANES,
+               measured_cycles);
+      run_conversion("2048 timing clear", 0, class_of(2048), 17, 1'b1, 1'b0, 1'b1, value, value,
+                     -1);
+      $display("forward conversion of a_q with clear, 2048-bit key, LANES=%0d: %0d cycles", LANES,
                measured_cycles);
     end
 

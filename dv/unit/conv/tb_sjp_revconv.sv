@@ -27,6 +27,8 @@ module tb_sjp_revconv;
   logic [WORDS_W-1:0] rc_req_words;
   logic [KS_ADDR_W-1:0] rc_req_n_addr;
   logic [ADDR_W-1:0] rc_req_dst;
+  logic rc_req_sink_ks = 1'b0;
+  logic rc_req_exact = 1'b0;
   logic rc_req_ready;
   logic rc_done;
   logic rc_bus_error;
@@ -73,6 +75,8 @@ module tb_sjp_revconv;
       .rc_req_words(rc_req_words),
       .rc_req_n_addr(rc_req_n_addr),
       .rc_req_dst(rc_req_dst),
+      .rc_req_sink_ks(rc_req_sink_ks),
+      .rc_req_exact(rc_req_exact),
       .rc_req_ready(rc_req_ready),
       .rc_done(rc_done),
       .rc_bus_error(rc_bus_error),
@@ -134,10 +138,14 @@ module tb_sjp_revconv;
       rc_rd_data[lane*WORD+:WORD] = wram[lane][lane_pipe_addr[LANE_LATENCY]];
 
   // key store client
+  // A read takes its word when it is accepted and a write lands then, which
+  // keeps the order of the single-port store.
   logic [63:0] key_store[KS_DEPTH];
   logic [KS_LATENCY:1] ks_pipe_valid;
-  logic [KS_ADDR_W-1:0] ks_pipe_addr[KS_LATENCY:1];
+  logic [63:0] ks_pipe_data[KS_LATENCY:1];
   logic ks_ready_q;
+  int ks_reads;
+  int ks_writes;
 
   always @(posedge clk) ks_ready_q <= ($urandom_range(99) >= ks_stall);
   assign rc_ks_req_ready = ks_ready_q;
@@ -145,17 +153,23 @@ module tb_sjp_revconv;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ks_pipe_valid <= '0;
     else begin
-      ks_pipe_valid[1] <= rc_ks_req_valid && rc_ks_req_ready;
-      ks_pipe_addr[1]  <= rc_ks_req_addr;
+      ks_pipe_valid[1] <= rc_ks_req_valid && rc_ks_req_ready && !rc_ks_req_write;
+      ks_pipe_data[1]  <= key_store[rc_ks_req_addr];
+      if (rc_ks_req_valid && rc_ks_req_ready) begin
+        if (rc_ks_req_write) begin
+          key_store[rc_ks_req_addr] <= rc_ks_req_wdata;
+          ks_writes <= ks_writes + 1;
+        end else ks_reads <= ks_reads + 1;
+      end
       for (int stage = 2; stage <= KS_LATENCY; stage++) begin
         ks_pipe_valid[stage] <= ks_pipe_valid[stage-1];
-        ks_pipe_addr[stage]  <= ks_pipe_addr[stage-1];
+        ks_pipe_data[stage]  <= ks_pipe_data[stage-1];
       end
     end
   end
 
   assign rc_ks_rsp_valid = ks_pipe_valid[KS_LATENCY];
-  assign rc_ks_rsp_data  = key_store[ks_pipe_addr[KS_LATENCY]];
+  assign rc_ks_rsp_data  = ks_pipe_data[KS_LATENCY];
 
   // write client
   logic wr_req_ready_q;
@@ -163,6 +177,7 @@ module tb_sjp_revconv;
   int write_requests;
   int write_words;
   int beats_seen;
+  int responses_sent;
   logic [63:0] beat_data[$];
   bit beat_strobe_off[$];
   longint cycle = 0;
@@ -181,7 +196,7 @@ module tb_sjp_revconv;
     cycle <= cycle + 1;
     if (rc_wr_req_valid && rc_wr_req_ready) begin
       write_requests <= write_requests + 1;
-      write_words <= int'(rc_wr_req_words);
+      write_words <= write_words + int'(rc_wr_req_words);
     end
     if (rc_wr_data_valid && beat_offer_cycle < 0) beat_offer_cycle <= cycle;
     if (rc_wr_data_valid && rc_wr_data_ready) begin
@@ -197,18 +212,19 @@ module tb_sjp_revconv;
     end
   end
 
-  // B response after the last beat
+  // B response after the last beat of each request
   initial begin
     forever begin
       @(negedge clk);
-      if (write_requests != 0 && beats_seen == write_words && !rc_wr_done) begin
-        repeat ($urandom_range(6, 1)) @(posedge clk);
+      if (responses_sent < write_requests && beats_seen == write_words && !rc_wr_done) begin
+        // a fixed delay without stalls, so that the measured cycles repeat
+        repeat ((wr_stall == 0) ? 1 : $urandom_range(6, 1)) @(posedge clk);
         rc_wr_error <= inject_error;
         rc_wr_done  <= 1'b1;
         @(posedge clk);
         rc_wr_done  <= 1'b0;
         rc_wr_error <= 1'b0;
-        wait (write_requests == 0);
+        responses_sent = responses_sent + 1;
       end
     end
   end
@@ -254,7 +270,11 @@ module tb_sjp_revconv;
   endfunction
 
   int request_accepts = 0;
-  always @(posedge clk) if (rc_req_valid && rc_req_ready) request_accepts <= request_accepts + 1;
+  int done_count = 0;
+  always @(posedge clk) begin
+    if (rc_req_valid && rc_req_ready) request_accepts <= request_accepts + 1;
+    if (rc_done) done_count <= done_count + 1;
+  end
 
   // Cycle watchdogs. The converter is idle when a case starts, so it takes the
   // request within a few cycles. A conversion of k channels needs about k^2
@@ -268,27 +288,16 @@ module tb_sjp_revconv;
   int failed = 0;
   longint measured_cycles;
 
-  // place X as pseudo-residues in vector vec, N in the key store, then convert
-  task automatic run_case(input string name, input int bits, input wide_t n_value,
-                          input wide_t x_value, input int abort_mode);
-    int classes = (bits + 32 * LANES - 1) / (32 * LANES);
-    int k = LANES * classes + 1;
-    int words = bits / 64;
-    int vec = $urandom_range(NVEC - 1);
-    int bank = $urandom_range(BANKS - 1);
-    int n_addr = bank * KS_BANK_WORDS + KS_N;
-    wide_t expected = mod_wide(x_value, n_value);
-    int errors = 0;
-    longint start_cycle;
-    string reason = "";
-    bit reset_seen = 1'b0;
-    int accepts_before;
-    longint offered;
-    int limit = ChannelLimit * k * k;
+  // N of exactly the given length, odd
+  function automatic wide_t random_modulus(int length);
+    wide_t value = random_wide(length);
+    value[length-1] = 1'b1;
+    value[0] = 1'b1;
+    return value;
+  endfunction
 
-    // residues
-    for (int lane = 0; lane < LANES; lane++)
-      for (int address = 0; address < WRAM_DEPTH; address++) wram[lane][address] = $urandom;
+  // X as pseudo-residues of the k channels of vector vec
+  task automatic place_vector(input int vec, input int k, input wide_t x_value);
     for (int channel = 0; channel < k; channel++) begin
       wide_t modulus = modulus_of(channel);
       wide_t residue = wide_t'(mod_word(x_value, longint'(modulus[32:0])));
@@ -297,16 +306,71 @@ module tb_sjp_revconv;
       if (residue < (wide_t'(1) << 32) - modulus && $urandom_range(1)) residue += modulus;
       wram[lane][vec*VEC_WORDS+row] = residue[31:0];
     end
+  endtask
 
-    // modulus
-    for (int address = 0; address < KS_DEPTH; address++) key_store[address] = {$urandom, $urandom};
-    for (int word = 0; word < words; word++) key_store[n_addr+word] = n_value[word*64+:64];
-
-    // request
+  task automatic clear_write_counts();
     beat_data.delete();
     beat_strobe_off.delete();
     beats_seen = 0;
     write_requests = 0;
+    write_words = 0;
+    responses_sent = 0;
+    ks_reads = 0;
+    ks_writes = 0;
+  endtask
+
+  // A sink request's result must be in the key store at dst, and every other
+  // word as it was.
+  function automatic string check_key_store(logic [63:0] snapshot[KS_DEPTH], int dst, int words,
+                                            wide_t expected);
+    for (int address = 0; address < KS_DEPTH; address++) begin
+      if (address >= dst && address < dst + words) begin
+        if (key_store[address] !== expected[(address-dst)*64+:64])
+          return $sformatf(
+              "key store word %0d: got %h expected %h",
+              address - dst,
+              key_store[address],
+              expected[(address-dst)*64+:64]
+          );
+      end else if (key_store[address] !== snapshot[address])
+        return $sformatf("key store word %0d changed outside the result", address);
+    end
+    return "";
+  endfunction
+
+  // One conversion of X from a random vector of the given class. The modulus
+  // goes into field n_field of a random bank (nothing for an exact request),
+  // and a sink request writes at key store address dst_ks.
+  // aborts: 1 in the digit phase, 2 in mid-write, 5 in the key store writes;
+  // resets: 3 early, 4 in mid-write
+  task automatic run_conversion(input string name, input int classes, input int words,
+                                input wide_t n_value, input int n_field, input wide_t x_value,
+                                input int abort_mode, input bit sink, input bit exact,
+                                input int dst_ks);
+    int k = LANES * classes + 1;
+    int vec = $urandom_range(NVEC - 1);
+    int bank = $urandom_range(BANKS - 1);
+    int n_addr = bank * KS_BANK_WORDS + n_field;
+    wide_t expected = exact ? x_value : mod_wide(x_value, n_value);
+    logic [63:0] snapshot[KS_DEPTH];
+    int errors = 0;
+    longint start_cycle;
+    string reason = "";
+    bit reset_seen = 1'b0;
+    int accepts_before;
+    longint offered;
+    int limit = ChannelLimit * k * k;
+
+    for (int lane = 0; lane < LANES; lane++)
+      for (int address = 0; address < WRAM_DEPTH; address++) wram[lane][address] = $urandom;
+    place_vector(vec, k, x_value);
+    for (int address = 0; address < KS_DEPTH; address++) key_store[address] = {$urandom, $urandom};
+    if (!exact)
+      for (int word = 0; word < words; word++) key_store[n_addr+word] = n_value[word*64+:64];
+    snapshot = key_store;
+
+    // request
+    clear_write_counts();
     abort_cycle = -1;
     late_strobed_beats = 0;
     if (!request_now) @(posedge clk);
@@ -315,16 +379,21 @@ module tb_sjp_revconv;
     rc_req_class <= CLASS_W'(classes);
     rc_req_words <= WORDS_W'(words);
     rc_req_n_addr <= KS_ADDR_W'(n_addr);
-    rc_req_dst <= ADDR_W'($urandom & 32'hffff_fff8);
+    rc_req_dst <= sink ? ADDR_W'(dst_ks) : ADDR_W'($urandom & 32'hffff_fff8);
+    rc_req_sink_ks <= sink;
+    rc_req_exact <= exact;
     accepts_before = request_accepts;
     offered = cycle;
     rc_req_valid <= 1'b1;
     wait (request_accepts != accepts_before || cycle > offered + RequestLimit);
-    if (request_accepts == accepts_before) $fatal(1, "%s: S=%0d request not accepted", name, bits);
+    if (request_accepts == accepts_before)
+      $fatal(1, "%s: %0d words, request not accepted", name, words);
     start_cycle = cycle;
-    rc_req_valid <= 1'b0;
+    rc_req_valid   <= 1'b0;
+    // the mode is taken at the accept
+    rc_req_sink_ks <= 1'($urandom);
+    rc_req_exact   <= 1'($urandom);
 
-    // aborts: 1 in the digit phase, 2 in mid-write; resets: 3 early, 4 in mid-write
     fork
       begin
         if (abort_mode == 1) begin
@@ -339,7 +408,11 @@ module tb_sjp_revconv;
           end while (beats_seen < words / 2 || !rc_wr_data_valid || rc_wr_data_ready);
           rc_abort <= 1'b1;
           abort_cycle = cycle;
-        end else if (abort_mode >= 3) begin
+        end else if (abort_mode == 5) begin
+          do @(negedge clk); while (ks_writes < words / 2);
+          rc_abort <= 1'b1;
+          abort_cycle = cycle;
+        end else if (abort_mode == 3 || abort_mode == 4) begin
           if (abort_mode == 3) repeat ($urandom_range(k * 8, 20)) @(posedge clk);
           else
             do begin
@@ -359,7 +432,7 @@ module tb_sjp_revconv;
           end
           begin
             repeat (limit) @(posedge clk);
-            $fatal(1, "%s: S=%0d not done after %0d cycles", name, bits, limit);
+            $fatal(1, "%s: %0d words, not done after %0d cycles", name, words, limit);
           end
         join_any
         disable fork;
@@ -369,17 +442,38 @@ module tb_sjp_revconv;
     rc_abort <= 1'b0;
 
     // after a reset the next request goes out in the first cycle
-    if (abort_mode >= 3) begin
+    if (abort_mode == 3 || abort_mode == 4) begin
       if (reason == "") passed++;
       else failed++;
-      write_requests = 0;
+      clear_write_counts();
       request_now = 1'b1;
       return;
     end
 
     // checks
     if (reason != "") errors++;
-    else if (abort_mode == 1) begin
+    else if (exact && ks_reads != 0) begin
+      errors++;
+      reason = $sformatf("%0d key store reads in an exact conversion", ks_reads);
+    end else if (sink) begin
+      // an abort never stops a conversion into the key store
+      if (write_requests != 0 || beat_data.size() != 0) begin
+        errors++;
+        reason = "AXI write in a key store conversion";
+      end else if (ks_writes != words) begin
+        errors++;
+        reason = $sformatf("%0d key store writes for %0d words", ks_writes, words);
+      end else if (rc_bus_error) begin
+        errors++;
+        reason = "bus error flag";
+      end else begin
+        reason = check_key_store(snapshot, dst_ks, words, expected);
+        if (reason != "") errors++;
+      end
+    end else if (ks_writes != 0) begin
+      errors++;
+      reason = "key store written";
+    end else if (abort_mode == 1) begin
       if (write_requests != 0 && beats_seen != words) begin
         errors++;
         reason = "write after abort incomplete";
@@ -426,19 +520,167 @@ module tb_sjp_revconv;
     if (errors == 0) passed++;
     else begin
       failed++;
-      $display("FAIL %s: S=%0d %s", name, bits, reason);
+      $display("FAIL %s: class %0d, %0d words: %s", name, classes, words, reason);
     end
-    write_requests = 0;
+    clear_write_counts();
     repeat ($urandom_range(5)) @(posedge clk);
   endtask
 
-  // N of exactly the given length, odd
-  function automatic wide_t random_modulus(int length);
-    wide_t value = random_wide(length);
-    value[length-1] = 1'b1;
-    value[0] = 1'b1;
-    return value;
+  function automatic int class_of(int bits);
+    return (bits + 32 * LANES - 1) / (32 * LANES);
   endfunction
+
+  // the public case: N of S bits in its own class, result written over AXI
+  task automatic run_case(input string name, input int bits, input wide_t n_value,
+                          input wide_t x_value, input int abort_mode);
+    run_conversion(name, class_of(bits), bits / 64, n_value, KS_N, x_value, abort_mode, 1'b0, 1'b0,
+                   0);
+  endtask
+
+  // a random context's scratch area, h or a_q
+  function automatic int scratch_address(bit exact);
+    return KS_SCRATCH_BASE + $urandom_range(CONTEXTS - 1) * KS_SCRATCH_WORDS +
+        (exact ? KS_SCRATCH_A : KS_SCRATCH_H);
+  endfunction
+
+  // h modulo a prime of S/2 bits, in the class of S/2 bits
+  task automatic run_prime(input string name, input int bits, input wide_t p_value,
+                           input wide_t h_value, input int abort_mode, input bit sink);
+    run_conversion(name, class_of(bits / 2), bits / 128, p_value, KS_P, h_value, abort_mode, sink,
+                   1'b0, scratch_address(1'b0));
+  endtask
+
+  // a_q exactly, S/128 + 1 words from a vector of the given class
+  task automatic run_exact(input string name, input int bits, input int classes, input wide_t value,
+                           input int abort_mode, input bit sink);
+    run_conversion(name, classes, bits / 128 + 1, '0, KS_N, value, abort_mode, sink, 1'b1,
+                   scratch_address(1'b1));
+  endtask
+
+  // Requests of every kind, each presented in the cycle after the previous
+  // accept, so every one waits for the converter and starts as it goes idle.
+  task automatic run_stream(input string name, input int count);
+    int kinds[] = new[count];
+    int vecs[] = new[count];
+    int classes[] = new[count];
+    int words[] = new[count];
+    int n_addrs[] = new[count];
+    int dsts[] = new[count];
+    wide_t expected[] = new[count];
+    logic [63:0] snapshot[KS_DEPTH];
+    string reason = "";
+    int beat = 0;
+    int axi_requests = 0;
+    int store_words = 0;
+    int accepts_before;
+    int done_before;
+    longint start_cycle = cycle;
+
+    for (int lane = 0; lane < LANES; lane++)
+      for (int address = 0; address < WRAM_DEPTH; address++) wram[lane][address] = $urandom;
+    for (int address = 0; address < KS_DEPTH; address++) key_store[address] = {$urandom, $urandom};
+    for (int item = 0; item < count; item++) begin
+      // 0 public, 1 prime into the key store, 2 exact into the key store,
+      // 3 exact over AXI, 4 prime over AXI
+      int bits = 1024 + 512 * $urandom_range((MAX_BITS - 1024) / 512);
+      wide_t n_value;
+      wide_t x_value;
+      int k;
+      kinds[item] = (item < 5) ? item : $urandom_range(4);
+      vecs[item] = item;
+      n_addrs[item] = 2 * item * KS_BANK_WORDS + ((kinds[item] == 0) ? KS_N : KS_P);
+      dsts[item] = KS_SCRATCH_BASE + item * KS_SCRATCH_WORDS +
+          ((kinds[item] == 2) ? KS_SCRATCH_A : KS_SCRATCH_H);
+      case (kinds[item])
+        0: begin
+          classes[item] = class_of(bits);
+          words[item] = bits / 64;
+          n_value = random_modulus(bits);
+        end
+        default: begin
+          classes[item] = class_of(bits / 2);
+          words[item] = (kinds[item] == 2 || kinds[item] == 3) ? bits / 128 + 1 : bits / 128;
+          n_value = random_modulus(bits / 2);
+        end
+      endcase
+      k = LANES * classes[item] + 1;
+      if (kinds[item] == 2 || kinds[item] == 3) begin
+        x_value = mod_wide(random_wide(bits / 2 + 8), times_small(n_value, k + 1));
+        expected[item] = x_value;
+      end else begin
+        x_value = mod_wide(random_wide(bits / 2 * ((kinds[item] == 0) ? 2 : 1) + 8),
+                           times_small(n_value, k + 2));
+        expected[item] = mod_wide(x_value, n_value);
+        for (int word = 0; word < words[item]; word++)
+        key_store[n_addrs[item]+word] = n_value[word*64+:64];
+      end
+      place_vector(vecs[item], k, x_value);
+    end
+    snapshot = key_store;
+    clear_write_counts();
+
+    @(posedge clk);
+    done_before = done_count;
+    for (int item = 0; item < count; item++) begin
+      rc_req_vec <= VEC_W'(vecs[item]);
+      rc_req_class <= CLASS_W'(classes[item]);
+      rc_req_words <= WORDS_W'(words[item]);
+      rc_req_n_addr <= KS_ADDR_W'(n_addrs[item]);
+      rc_req_sink_ks <= (kinds[item] == 1 || kinds[item] == 2);
+      rc_req_exact <= (kinds[item] == 2 || kinds[item] == 3);
+      rc_req_dst <= (kinds[item] == 1 || kinds[item] == 2) ? ADDR_W'(dsts[item]) :
+          ADDR_W'(32'h10000 * (item + 1));
+      accepts_before = request_accepts;
+      rc_req_valid <= 1'b1;
+      wait (request_accepts != accepts_before);
+    end
+    rc_req_valid <= 1'b0;
+    fork
+      begin
+        do @(negedge clk); while (done_count != done_before + count);
+      end
+      begin
+        repeat (count * 40000) @(posedge clk);
+        reason = "timeout";
+      end
+    join_any
+    disable fork;
+    measured_cycles = cycle - start_cycle;
+    repeat (8) @(posedge clk);
+
+    // results in order, AXI beats and key store words
+    if (reason == "") begin
+      for (int item = 0; item < count; item++) begin
+        if (kinds[item] == 1 || kinds[item] == 2) begin
+          store_words += words[item];
+          for (int word = 0; word < words[item]; word++) begin
+            if (key_store[dsts[item]+word] !== expected[item][word*64+:64])
+              reason = $sformatf("item %0d word %0d in the key store", item, word);
+            snapshot[dsts[item]+word] = expected[item][word*64+:64];
+          end
+        end else begin
+          axi_requests++;
+          for (int word = 0; word < words[item]; word++) begin
+            if (beat >= beat_data.size() || beat_data[beat] != expected[item][word*64+:64])
+              reason = $sformatf("item %0d beat %0d", item, word);
+            beat++;
+          end
+        end
+      end
+      if (beat != beat_data.size()) reason = "extra beats";
+      if (write_requests != axi_requests) reason = "write request count";
+      if (ks_writes != store_words) reason = "key store write count";
+      for (int address = 0; address < KS_DEPTH; address++)
+      if (key_store[address] !== snapshot[address])
+        reason = "key store written outside the results";
+    end
+    if (reason == "") passed++;
+    else begin
+      failed++;
+      $display("FAIL %s: %s", name, reason);
+    end
+    clear_write_counts();
+  endtask
 
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -448,7 +690,7 @@ module tb_sjp_revconv;
     repeat (5) @(posedge clk);
 
     for (int bits = 1024; bits <= MAX_BITS; bits += 512) begin
-      automatic int classes = (bits + 32 * LANES - 1) / (32 * LANES);
+      automatic int classes = class_of(bits);
       automatic int k = LANES * classes + 1;
       automatic wide_t n_value = random_modulus(bits);
       automatic wide_t bound = times_small(n_value, k + 2);
@@ -473,6 +715,55 @@ module tb_sjp_revconv;
     run_case("n of 15 bits", 1024, wide_t'(32'h4001), wide_t'(32'h4001 * 20 + 5), 0);
     run_case("n of 17 bits", 1024, wide_t'(32'h1_0001), wide_t'(32'h1_0001 * (LANES + 2) - 1), 0);
 
+    // h modulo p of S/2 bits, in the primes' class, whose range is far wider than p
+    for (int bits = 1024; bits <= MAX_BITS; bits += 512) begin
+      automatic int classes = class_of(bits / 2);
+      automatic int k = LANES * classes + 1;
+      automatic wide_t p_value = random_modulus(bits / 2);
+      automatic wide_t bound = times_small(p_value, k + 2);
+      automatic wide_t top_p = (wide_t'(1) << (bits / 2)) - 1;
+
+      $display("S=%0d: primes in class %0d, k=%0d", bits, classes, k);
+      run_prime("h = 0", bits, p_value, '0, 0, 1'b1);
+      run_prime("h = p - 1", bits, p_value, p_value - 1, 0, 1'b1);
+      run_prime("h = p", bits, p_value, p_value, 0, 1'b0);
+      run_prime("h = (k+2)p - 1", bits, p_value, bound - 1, 0, 1'b1);
+      run_prime("h = (k+2)p - 1 over AXI", bits, p_value, bound - 1, 0, 1'b0);
+      for (int trial = 0; trial < 4; trial++)
+      run_prime("random h", bits, p_value, mod_wide(random_wide(bits / 2 + 8), bound), 0, trial[0]);
+      run_prime("p at the top of its size", bits, top_p, times_small(top_p, k + 2) - 1, 0, 1'b1);
+    end
+
+    // a_q exactly, below (k+1)q for q of S/2 bits
+    for (int bits = 1024; bits <= MAX_BITS; bits += 512) begin
+      automatic int classes = class_of(bits / 2);
+      automatic int k = LANES * classes + 1;
+      automatic wide_t q_value = random_modulus(bits / 2);
+      automatic wide_t bound = times_small(q_value, k + 1);
+      automatic wide_t top_q = (wide_t'(1) << (bits / 2)) - 1;
+
+      run_exact("a = 0", bits, classes, '0, 0, 1'b1);
+      run_exact("a = (k+1)q - 1", bits, classes, bound - 1, 0, 1'b1);
+      run_exact("a = (k+1)q - 1 over AXI", bits, classes, bound - 1, 0, 1'b0);
+      run_exact("a = q", bits, classes, q_value, 0, 1'b0);
+      for (int trial = 0; trial < 3; trial++)
+      run_exact("random a", bits, classes, mod_wide(random_wide(bits / 2 + 8), bound), 0, trial[0]);
+      run_exact("q at the top of its size", bits, classes, times_small(top_q, k + 1) - 1, 0, 1'b1);
+    end
+
+    // exact conversions from every class, with q as wide as a key allows
+    for (int classes = 1; classes <= CLASSES; classes++) begin
+      automatic int k = LANES * classes + 1;
+      automatic
+      int
+      bits = 2 * ((32 * LANES * classes < MAX_BITS / 2) ? 32 * LANES * classes : MAX_BITS / 2);
+      automatic wide_t q_value = random_modulus(bits / 2);
+      automatic wide_t bound = times_small(q_value, k + 1);
+      run_exact("exact in every class", bits, classes, bound - 1, 0, 1'b1);
+      run_exact("exact in every class", bits, classes, mod_wide(random_wide(bits / 2 + 8), bound),
+                0, 1'b0);
+    end
+
     // bus error on the write
     inject_error = 1'b1;
     begin
@@ -488,6 +779,17 @@ module tb_sjp_revconv;
       run_case("abort mid-write", MAX_BITS, n_value, mod_wide(random_wide(MAX_BITS), n_value), 2);
     end
 
+    // an abort never stops a conversion into the key store
+    for (int trial = 0; trial < 2; trial++) begin
+      automatic wide_t p_value = random_modulus(MAX_BITS / 2);
+      automatic int classes = class_of(MAX_BITS / 2);
+      automatic wide_t bound = times_small(p_value, LANES * classes + 3);
+      run_prime("abort in digits, key store", MAX_BITS, p_value, bound - 1, 1, 1'b1);
+      run_prime("abort in store, key store", MAX_BITS, p_value, bound - 1, 5, 1'b1);
+      run_exact("abort in digits, exact", MAX_BITS, classes, bound - 1 - p_value, 1, 1'b1);
+      run_exact("abort in store, exact", MAX_BITS, classes, bound - 1 - p_value, 5, 1'b1);
+    end
+
     // resets in mid-traffic, each followed by a request in the first cycle
     for (int trial = 0; trial < 2; trial++) begin
       automatic wide_t n_value = random_modulus(MAX_BITS);
@@ -496,6 +798,8 @@ module tb_sjp_revconv;
       run_case("first cycle after reset", 1024, small_n, random_wide(1000), 0);
       run_case("reset mid-write", MAX_BITS, n_value, mod_wide(random_wide(MAX_BITS), n_value), 4);
       run_case("first cycle after reset", 1024, small_n, random_wide(1000), 0);
+      run_prime("reset in a key store conversion", MAX_BITS, small_n, small_n, 3, 1'b1);
+      run_prime("first cycle after reset", 1024, small_n >> 512 | 1, random_wide(500), 0, 1'b1);
     end
 
     // next job after the aborts
@@ -504,14 +808,25 @@ module tb_sjp_revconv;
       run_case("after abort", 1536, n_value, random_wide(1530), 0);
     end
 
-    // cycles of a 2,048-bit conversion without stalls
+    // back to back, every kind of request
+    run_stream("back to back", CONTEXTS);
     lane_stall = 0;
     ks_stall   = 0;
     wr_stall   = 0;
+    run_stream("back to back without stalls", CONTEXTS);
+
+    // cycles of 2,048-bit conversions without stalls
     begin
       automatic wide_t n_value = random_modulus(2048);
+      automatic wide_t p_value = random_modulus(1024);
       run_case("2048 timing", 2048, n_value, random_wide(2040), 0);
       $display("reverse conversion, 2048 bits, LANES=%0d: %0d cycles", LANES, measured_cycles);
+      run_prime("2048 timing, h mod p", 2048, p_value, random_wide(1030), 0, 1'b1);
+      $display("reverse conversion of h into the key store, 2048-bit key, LANES=%0d: %0d cycles",
+               LANES, measured_cycles);
+      run_exact("2048 timing, exact", 2048, class_of(1024), random_wide(1030), 0, 1'b1);
+      $display("exact reverse conversion into the key store, 2048-bit key, LANES=%0d: %0d cycles",
+               LANES, measured_cycles);
     end
 
     $display("%0d passed, %0d failed", passed, failed);
