@@ -10,6 +10,8 @@ module sjp_keysetup_checker #(
     input logic load_valid,
     input logic load_ready,
     input logic load_done,
+    input logic [2:0] load_status,
+    input logic load_private,
     input logic load_abort,
     input logic zero_valid,
     input logic zero_ready,
@@ -26,10 +28,17 @@ module sjp_keysetup_checker #(
     input logic ks_rs_ready,
     input logic [15:0] ks_rs_addr,
     input logic [31:0] ks_rs_data,
+    input logic ks_rs_copy,
+    input logic [15:0] ks_rs_src,
     input logic fc_req_valid,
     input logic fc_req_ready,
     input logic [31:0] fc_req_src,
     input logic fc_req_cmp,
+    input logic [15:0] fc_req_cmp_addr,
+    input logic [7:0] fc_req_words,
+    input logic [3:0] fc_req_class,
+    input logic [15:0] fc_req_vec,
+    input logic [15:0] fc_req_rs,
     input logic rd_req_valid,
     input logic rd_req_ready,
     input logic [31:0] rd_req_addr,
@@ -39,6 +48,8 @@ module sjp_keysetup_checker #(
     input logic [15:0] ks_req_addr,
     input logic [63:0] ks_req_wdata,
     input logic load_ks_valid,
+    input logic [15:0] load_ks_addr,
+    input logic [4:0] load_bank,
     input logic load_busy,
     input logic load_prg_pending,
     input logic load_fc_pending,
@@ -56,6 +67,7 @@ module sjp_keysetup_checker #(
   `include "sjp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam [1:0] OWNER_LOAD = 2'd1;
   localparam [1:0] OWNER_ZERO = 2'd2;
 
   wire [LOP_W-1:0] op = svc_op[LOP_W-1:0];
@@ -129,6 +141,10 @@ module sjp_keysetup_checker #(
       ks_rs_addr
   ) && $stable(
       ks_rs_data
+  ) && $stable(
+      ks_rs_copy
+  ) && $stable(
+      ks_rs_src
   ));
   a_fc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,6 +152,16 @@ module sjp_keysetup_checker #(
       fc_req_src
   ) && $stable(
       fc_req_cmp
+  ) && $stable(
+      fc_req_cmp_addr
+  ) && $stable(
+      fc_req_words
+  ) && $stable(
+      fc_req_class
+  ) && $stable(
+      fc_req_vec
+  ) && $stable(
+      fc_req_rs
   ));
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -163,6 +189,27 @@ module sjp_keysetup_checker #(
   a_abort_blocks_store :
   assert property (@(posedge clk) disable iff (!rst_n)
       (load_aborted || (load_open && load_abort)) |-> !load_ks_valid);
+
+  // a copy moves the redundant word of a working vector into a scalar of the bank being loaded
+  a_copy_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ks_rs_valid && ks_rs_copy |->
+      owner == OWNER_LOAD && int'(ks_rs_src[RS_W-1:0]) < NVEC &&
+      int'(ks_rs_addr[RS_W-1:0]) >= RS_BANK_BASE + int'(load_bank) * BANK_SCALARS &&
+      int'(ks_rs_addr[RS_W-1:0]) < RS_BANK_BASE + (int'(load_bank) + 1) * BANK_SCALARS);
+
+  // a load writes the key store words of its own bank and the constant 2^(S/2)
+  a_load_store_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_ks_valid |->
+      (int'(load_ks_addr[KS_ADDR_W-1:0]) >= int'(load_bank) * KS_BANK_WORDS &&
+       int'(load_ks_addr[KS_ADDR_W-1:0]) < (int'(load_bank) + 1) * KS_BANK_WORDS) ||
+      int'(load_ks_addr[KS_ADDR_W-1:0]) >= KS_T_BASE);
+
+  // only a load that passed reports a private key
+  a_private_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_done && load_private |-> load_status == ST_OK);
 
   // programs and raw ops of the service slot never overlap
   a_raw_after_program :
@@ -216,6 +263,10 @@ module sjp_keysetup_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) load_done && load_aborted);
   c_zero_request :
   cover property (@(posedge clk) disable iff (!rst_n) zero_done);
+  c_private_load :
+  cover property (@(posedge clk) disable iff (!rst_n) load_done && load_private);
+  c_scalar_copy :
+  cover property (@(posedge clk) disable iff (!rst_n) ks_rs_valid && ks_rs_ready && ks_rs_copy);
 
 endmodule
 
@@ -230,6 +281,8 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .load_valid(load_valid),
     .load_ready(load_ready),
     .load_done(load_done),
+    .load_status(load_status),
+    .load_private(load_private),
     .load_abort(load_abort),
     .zero_valid(zero_valid),
     .zero_ready(zero_ready),
@@ -246,10 +299,17 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .ks_rs_ready(ks_rs_ready),
     .ks_rs_addr(16'(ks_rs_addr)),
     .ks_rs_data(ks_rs_data),
+    .ks_rs_copy(ks_rs_copy),
+    .ks_rs_src(16'(ks_rs_src)),
     .fc_req_valid(fc_req_valid),
     .fc_req_ready(fc_req_ready),
     .fc_req_src(fc_req_src),
     .fc_req_cmp(fc_req_cmp),
+    .fc_req_cmp_addr(16'(fc_req_cmp_addr)),
+    .fc_req_words(8'(fc_req_words)),
+    .fc_req_class(4'(fc_req_class)),
+    .fc_req_vec(16'(fc_req_vec)),
+    .fc_req_rs(16'(fc_req_rs)),
     .rd_req_valid(rd_req_valid),
     .rd_req_ready(rd_req_ready),
     .rd_req_addr(rd_req_addr),
@@ -259,9 +319,11 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .ks_req_addr(16'(ks_req_addr)),
     .ks_req_wdata(ks_req_wdata),
     .load_ks_valid(ld_ks_valid),
+    .load_ks_addr(16'(ld_ks_addr)),
+    .load_bank(5'(bank)),
     .load_busy(ld_busy),
     .load_prg_pending(load_engine.prg_pending),
-    .load_fc_pending(load_engine.fc_pending),
+    .load_fc_pending(!load_engine.conv_quiet),
     .fences_open(fences_open),
     .owner(owner),
     .zero_start(zero_start),

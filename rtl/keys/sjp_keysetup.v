@@ -19,6 +19,7 @@ module sjp_keysetup (
     load_class,
     load_ebits,
     load_e,
+    load_private,
     load_abort,
     zero_valid,
     zero_bank,
@@ -35,6 +36,8 @@ module sjp_keysetup (
     ks_rs_valid,
     ks_rs_addr,
     ks_rs_data,
+    ks_rs_copy,
+    ks_rs_src,
     ks_rs_ready,
     check_fail,
     fc_req_valid,
@@ -93,6 +96,7 @@ module sjp_keysetup (
   output [CLASS_W-1:0] load_class;
   output [6:0] load_ebits;
   output [63:0] load_e;
+  output load_private;
   input load_abort;
 
   input zero_valid;
@@ -111,6 +115,8 @@ module sjp_keysetup (
   output ks_rs_valid;
   output [RS_W-1:0] ks_rs_addr;
   output [31:0] ks_rs_data;
+  output ks_rs_copy;
+  output [RS_W-1:0] ks_rs_src;
   input ks_rs_ready;
   input check_fail;
 
@@ -227,6 +233,8 @@ module sjp_keysetup (
   wire ld_rs_valid;
   wire [RS_W-1:0] ld_rs_addr;
   wire [31:0] ld_rs_data;
+  wire ld_rs_copy;
+  wire ld_private;
   wire ld_ks_valid;
   wire ld_ks_write;
   wire [KS_ADDR_W-1:0] ld_ks_addr;
@@ -251,6 +259,7 @@ module sjp_keysetup (
       .ld_class(load_class),
       .ld_ebits(load_ebits),
       .ld_e(load_e),
+      .ld_private(ld_private),
       .rd_req_valid(rd_req_valid),
       .rd_req_addr(rd_req_addr),
       .rd_req_words(rd_req_words),
@@ -289,6 +298,8 @@ module sjp_keysetup (
       .ld_rs_valid(ld_rs_valid),
       .ld_rs_addr(ld_rs_addr),
       .ld_rs_data(ld_rs_data),
+      .ld_rs_copy(ld_rs_copy),
+      .ld_rs_src(ks_rs_src),
       .ld_rs_ready(ks_rs_ready && load_owner),
       .ld_check_fail(check_fail)
   );
@@ -329,6 +340,11 @@ module sjp_keysetup (
   assign ks_rs_valid  = zero_rs_busy ? 1'b1 : load_owner && ld_rs_valid;
   assign ks_rs_addr   = zero_rs_busy ? zero_rs_addr[RS_W-1:0] : ld_rs_addr;
   assign ks_rs_data   = zero_rs_busy ? 32'd0 : ld_rs_data;
+  assign ks_rs_copy   = !zero_rs_busy && load_owner && ld_rs_copy;
+
+  // A load aborted while its slot is cleared never starts the engine, so its
+  // key type comes from the status.
+  assign load_private = ld_private && (load_status == ST_OK);
 
   // zeroize engine
   always @(posedge clk or negedge rst_n) begin

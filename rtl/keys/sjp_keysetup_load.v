@@ -1,10 +1,11 @@
-// Public key load into one bank. We fetch the blob header, check it, fetch N
-// and R2 into the key store, convert both into setup vectors, invert N in
-// every left channel by Fermat on the lanes, write the bank constants, and
-// check the bank (N times its inverse, and a round trip of 3 through
-// Montgomery form). The engine reports finish only once every read, conversion,
-// program and lane op it started has drained, so the caller may zeroize at once.
-// The words of each step are formed in sjp_keysetup_load_ops.
+// Key load into one bank. We fetch the blob into the key store and check its
+// fields, convert N and R2 (and the private fields) into setup vectors, invert
+// N (and p and q) in every left channel by Fermat on the lanes, and write N's
+// bank constants. The bank check and the private key steps then run in
+// sjp_keysetup_steps. The engine reports finish only once every read,
+// conversion, program and lane op it started has drained, so the caller may
+// zeroize at once. The words of our own steps are formed in
+// sjp_keysetup_load_ops.
 module sjp_keysetup_load (
     clk,
     rst_n,
@@ -19,6 +20,7 @@ module sjp_keysetup_load (
     ld_class,
     ld_ebits,
     ld_e,
+    ld_private,
     rd_req_valid,
     rd_req_addr,
     rd_req_words,
@@ -57,6 +59,8 @@ module sjp_keysetup_load (
     ld_rs_valid,
     ld_rs_addr,
     ld_rs_data,
+    ld_rs_copy,
+    ld_rs_src,
     ld_rs_ready,
     ld_check_fail
 );
@@ -84,6 +88,7 @@ module sjp_keysetup_load (
   output reg [CLASS_W-1:0] ld_class;
   output reg [6:0] ld_ebits;
   output [63:0] ld_e;
+  output reg ld_private;
 
   output rd_req_valid;
   output [31:0] rd_req_addr;
@@ -126,6 +131,8 @@ module sjp_keysetup_load (
   output ld_rs_valid;
   output [RS_W-1:0] ld_rs_addr;
   output [31:0] ld_rs_data;
+  output ld_rs_copy;
+  output [RS_W-1:0] ld_rs_src;
   input ld_rs_ready;
   input ld_check_fail;
 
@@ -138,26 +145,27 @@ module sjp_keysetup_load (
   localparam [4:0] ST_BODY_REQ = 5'd4;
   localparam [4:0] ST_BODY_DATA = 5'd5;
   localparam [4:0] ST_BODY_CHECK = 5'd6;
-  localparam [4:0] ST_CONV_N = 5'd7;
-  localparam [4:0] ST_CONV_N_WAIT = 5'd8;
-  localparam [4:0] ST_CONV_R2 = 5'd9;
-  localparam [4:0] ST_FERMAT = 5'd10;
-  localparam [4:0] ST_CONST_WORD = 5'd11;
-  localparam [4:0] ST_CONST_WRITE = 5'd12;
-  localparam [4:0] ST_R2_WAIT = 5'd13;
-  localparam [4:0] ST_CHECK_INV = 5'd14;
-  localparam [4:0] ST_CHECK_INV_TEST = 5'd15;
-  localparam [4:0] ST_TEST_VEC = 5'd16;
-  localparam [4:0] ST_TEST_RS = 5'd17;
-  localparam [4:0] ST_ENTER = 5'd18;
-  localparam [4:0] ST_LEAVE = 5'd19;
-  localparam [4:0] ST_CHECK_TRIP_SUB = 5'd20;
-  localparam [4:0] ST_CHECK_TRIP = 5'd21;
-  localparam [4:0] ST_CHECK_TRIP_TEST = 5'd22;
-  localparam [4:0] ST_DRAIN = 5'd23;
-  localparam [4:0] ST_DRAIN_FENCE = 5'd24;
-  localparam [4:0] ST_FINISH = 5'd25;
-  localparam [4:0] ST_PRG_WAIT = 5'd26;
+  localparam [4:0] ST_PRIV_REQ = 5'd7;
+  localparam [4:0] ST_PRIV_DATA = 5'd8;
+  localparam [4:0] ST_PRIV_CHECK = 5'd9;
+  localparam [4:0] ST_CONV_WAIT = 5'd10;
+  localparam [4:0] ST_FERMAT = 5'd11;
+  localparam [4:0] ST_CONST_WORD = 5'd12;
+  localparam [4:0] ST_CONST_WRITE = 5'd13;
+  localparam [4:0] ST_R2_WAIT = 5'd14;
+  localparam [4:0] ST_STEPS = 5'd15;
+  localparam [4:0] ST_DRAIN = 5'd16;
+  localparam [4:0] ST_DRAIN_FENCE = 5'd17;
+  localparam [4:0] ST_FINISH = 5'd18;
+
+  localparam [1:0] FETCH_HEADER = 2'd0;
+  localparam [1:0] FETCH_BODY = 2'd1;
+  localparam [1:0] FETCH_PRIVATE = 2'd2;
+
+  localparam [2:0] ENTRY_N = 3'd0;
+  localparam [2:0] ENTRY_P = 3'd1;
+  localparam [2:0] ENTRY_Q = 3'd2;
+  localparam [2:0] ENTRY_R2 = 3'd3;
 
   localparam [2:0] CONST_FIRST = 3'd0;
 
@@ -171,23 +179,22 @@ module sjp_keysetup_load (
   reg [CADDR_W-1:0] cram_bank_base;
   reg [CADDR_W-1:0] cram_class_base;
   reg [RS_W-1:0] rs_bank_base;
-  reg fc_pending;
-  reg r2_below;
-  reg r2_converting;
-  reg fc_failed;
+  reg private_key;
+  reg [CLASS_W-1:0] half_class;
+  reg primes_ready;
+  reg conv_start;
+  reg steps_start;
   reg prg_pending;
   reg [1:0] fences_pending;
   reg [2:0] const_kind;
   reg [ROW_W-1:0] row;
-  reg test_base;
-  reg second_program;
-  reg rs_valid;
   reg fm_start;
 
   // blob fetch
   wire stopping = ld_abort || abort_seen;
-  wire fetch_start = (state == ST_HDR_REQ) || (state == ST_BODY_REQ);
-  wire fetch_body = (state == ST_BODY_REQ);
+  wire fetch_start = (state == ST_HDR_REQ) || (state == ST_BODY_REQ) || (state == ST_PRIV_REQ);
+  wire [1:0] fetch_kind = (state == ST_PRIV_REQ) ? FETCH_PRIVATE :
+      (state == ST_BODY_REQ) ? FETCH_BODY : FETCH_HEADER;
   wire fetch_done;
   wire fetch_quiet;
   wire bus_failed;
@@ -197,9 +204,15 @@ module sjp_keysetup_load (
   wire [7:0] header_ebits;
   /* verilator lint_on UNUSEDSIGNAL */
   wire header_ok;
+  wire header_private;
   wire [CLASS_W-1:0] size_class;
+  wire [CLASS_W-1:0] size_half_class;
   wire n_odd;
   wire n_above_one;
+  wire primes_ok;
+  wire [31:0] p_low;
+  wire [31:0] q_low;
+  wire [31:0] qinv_low;
 
   sjp_keysetup_fetch #(
       .LANES(LANES),
@@ -209,9 +222,8 @@ module sjp_keysetup_load (
       .clk(clk),
       .rst_n(rst_n),
       .ft_start(fetch_start),
-      .ft_body(fetch_body),
-      .ft_addr(fetch_body ? blob_addr + 32'd16 : blob_addr),
-      .ft_words(fetch_body ? {ld_words, 1'b0} : 8'd2),
+      .ft_kind(fetch_kind),
+      .ft_blob_addr(blob_addr),
       .ft_ks_base(ks_base),
       .ft_key_words(ld_words),
       .ft_stop(stopping),
@@ -222,9 +234,15 @@ module sjp_keysetup_load (
       .ft_ebits(header_ebits),
       .ft_e(ld_e),
       .ft_header_ok(header_ok),
+      .ft_private(header_private),
       .ft_size_class(size_class),
+      .ft_half_class(size_half_class),
       .ft_n_odd(n_odd),
       .ft_n_above_one(n_above_one),
+      .ft_primes_ok(primes_ok),
+      .ft_p_low(p_low),
+      .ft_q_low(q_low),
+      .ft_qinv_low(qinv_low),
       .rd_req_valid(rd_req_valid),
       .rd_req_addr(rd_req_addr),
       .rd_req_words(rd_req_words),
@@ -246,45 +264,59 @@ module sjp_keysetup_load (
 
   // handshakes
   wire op_accept = ld_op_valid && ld_op_ready;
-  wire fc_accept = fc_req_valid && fc_req_ready;
   wire prg_accept = ld_prg_valid && ld_prg_ready;
-  wire rs_accept = rs_valid && ld_rs_ready;
   wire running = (state != ST_IDLE) && (state != ST_DRAIN) && (state != ST_DRAIN_FENCE) &&
       (state != ST_FINISH);
-  wire handshake_open = (ld_op_valid && !ld_op_ready) ||
-      (fc_req_valid && !fc_req_ready) || (ld_prg_valid && !ld_prg_ready) ||
-      (rs_valid && !ld_rs_ready) || (state == ST_FERMAT);
-  wire drained = fetch_quiet && !fc_pending && !prg_pending && (fences_pending == 2'd0) && !waiting;
-
-  // conversions
-  wire convert_r2 = (state == ST_CONV_R2);
-  assign fc_req_valid = (state == ST_CONV_N) || convert_r2;
-  assign fc_req_src_ks = 1'b1;
-  assign fc_req_src = {
-    {(32 - KS_ADDR_W) {1'b0}}, ks_base + (convert_r2 ? KS_R2[KS_ADDR_W-1:0] : KS_N[KS_ADDR_W-1:0])
-  };
-  assign fc_req_words = ld_words;
-  assign fc_req_class = ld_class;
-  assign fc_req_rs = rs_bank_base + (convert_r2 ? BS_R2[RS_W-1:0] : BS_N[RS_W-1:0]);
-  assign fc_req_cmp = convert_r2;
-  assign fc_req_cmp_addr = ks_base + KS_N[KS_ADDR_W-1:0];
-
-  // step selects
   wire fm_active = (state == ST_FERMAT);
+  wire handshake_open = (ld_op_valid && !ld_op_ready) || fm_active || (state == ST_STEPS);
+  wire conv_quiet;
+  wire drained = fetch_quiet && conv_quiet && !prg_pending && (fences_pending == 2'd0) && !waiting;
+
+  // conversion list
+  wire [2:0] conv_entry;
+  wire [7:0] conv_done;
+  wire conv_bus_error;
+  wire conv_invalid;
+  wire t_release;
+  wire primes_converted = !private_key || (conv_done[ENTRY_P] && conv_done[ENTRY_Q]);
+
+  sjp_keysetup_convert #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) convert (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cv_start(conv_start),
+      .cv_private(private_key),
+      .cv_primes_ready(primes_ready),
+      .cv_t_release(t_release),
+      .cv_halt(stopping || !running),
+      .cv_entry(conv_entry),
+      .cv_cmp(fc_req_cmp),
+      .cv_done(conv_done),
+      .cv_bus_error(conv_bus_error),
+      .cv_invalid(conv_invalid),
+      .cv_quiet(conv_quiet),
+      .fc_req_valid(fc_req_valid),
+      .fc_req_ready(fc_req_ready),
+      .fc_done(fc_done),
+      .fc_below(fc_below),
+      .fc_bus_error(fc_bus_error)
+  );
+
+  assign fc_req_src_ks = 1'b1;
+
+  // request words of our own steps, and the Fermat engine
   wire step_const_word = (state == ST_CONST_WORD);
   wire step_const_write = (state == ST_CONST_WRITE);
-  wire step_check_inv = (state == ST_CHECK_INV);
-  wire step_test_vec = (state == ST_TEST_VEC);
-  wire step_trip_sub = (state == ST_CHECK_TRIP_SUB);
-  wire step_trip = (state == ST_CHECK_TRIP);
   wire step_drain_fence = (state == ST_DRAIN_FENCE);
-  wire step_leave = (state == ST_LEAVE);
-
-  // request words and the Fermat engine
   wire fm_done;
   wire fm_op_valid;
   wire const_r2_next;
+  wire [2:0] const_next;
   wire const_last;
+  wire [LOP_W-1:0] load_op;
 
   sjp_keysetup_load_ops #(
       .LANES(LANES),
@@ -299,49 +331,96 @@ module sjp_keysetup_load (
       .lo_stop(stopping),
       .lo_const_word(step_const_word),
       .lo_const_write(step_const_write),
-      .lo_check_inv(step_check_inv),
-      .lo_test_vec(step_test_vec),
-      .lo_trip_sub(step_trip_sub),
-      .lo_trip(step_trip),
       .lo_drain_fence(step_drain_fence),
-      .lo_leave(step_leave),
-      .lo_convert_r2(convert_r2),
-      .lo_bank(bank),
+      .lo_private(private_key),
       .lo_class(ld_class),
       .lo_row(row),
       .lo_row_last(row_last),
       .lo_const_kind(const_kind),
       .lo_const_r2_next(const_r2_next),
+      .lo_const_next(const_next),
       .lo_const_last(const_last),
-      .lo_test_base(test_base),
       .lo_cram_class_base(cram_class_base),
       .lo_cram_bank_base(cram_bank_base),
+      .lo_ks_base(ks_base),
+      .lo_rs_bank_base(rs_bank_base),
+      .lo_words(ld_words),
+      .lo_half_class(half_class),
+      .lo_convert_entry(conv_entry),
       .lo_fermat_valid(fm_op_valid),
-      .lo_op(ld_op),
+      .lo_op(load_op),
       .lo_op_ready(ld_op_ready),
       .lo_fence(ld_fence),
-      .lo_prg_desc(ld_prg_desc),
-      .lo_convert_vec(fc_req_vec),
-      .lo_rs_addr(ld_rs_addr),
-      .lo_rs_data(ld_rs_data)
+      .lo_fc_src(fc_req_src),
+      .lo_fc_words(fc_req_words),
+      .lo_fc_class(fc_req_class),
+      .lo_fc_vec(fc_req_vec),
+      .lo_fc_rs(fc_req_rs),
+      .lo_fc_cmp(fc_req_cmp),
+      .lo_fc_cmp_addr(fc_req_cmp_addr)
   );
 
-  assign ld_rs_valid = rs_valid;
-  assign ld_prg_valid = (state == ST_ENTER) || step_leave;
+  // bank check and private key steps, which own the ports while they run
+  wire steps_busy;
+  wire steps_done;
+  wire [2:0] steps_status;
+  wire steps_op_valid;
+  wire [LOP_W-1:0] steps_op;
+
+  sjp_keysetup_steps #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) steps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sp_start(steps_start),
+      .sp_private(private_key),
+      .sp_stop(stopping),
+      .sp_busy(steps_busy),
+      .sp_done(steps_done),
+      .sp_status(steps_status),
+      .sp_bank(bank),
+      .sp_class(ld_class),
+      .sp_half_class(half_class),
+      .sp_cram_bank_base(cram_bank_base),
+      .sp_rs_bank_base(rs_bank_base),
+      .sp_p_low(p_low),
+      .sp_q_low(q_low),
+      .sp_qinv_low(qinv_low),
+      .sp_conv_done(conv_done),
+      .sp_conv_bus_error(conv_bus_error),
+      .sp_conv_invalid(conv_invalid),
+      .sp_t_release(t_release),
+      .sp_op_valid(steps_op_valid),
+      .sp_op(steps_op),
+      .sp_op_ready(ld_op_ready),
+      .sp_fence(ld_fence),
+      .sp_prg_valid(ld_prg_valid),
+      .sp_prg_desc(ld_prg_desc),
+      .sp_prg_ready(ld_prg_ready),
+      .sp_prg_done(ld_prg_done),
+      .sp_rs_valid(ld_rs_valid),
+      .sp_rs_addr(ld_rs_addr),
+      .sp_rs_data(ld_rs_data),
+      .sp_rs_copy(ld_rs_copy),
+      .sp_rs_src(ld_rs_src),
+      .sp_rs_ready(ld_rs_ready),
+      .sp_check_fail(ld_check_fail)
+  );
+
+  wire load_op_valid = fm_active ? fm_op_valid :
+      !waiting && (step_const_word || step_const_write || step_drain_fence);
+  assign ld_op_valid = steps_busy ? steps_op_valid : load_op_valid;
+  assign ld_op = steps_busy ? steps_op : load_op;
   assign ld_busy = (state != ST_IDLE);
-  assign ld_op_valid = fm_active ? fm_op_valid : !waiting && (
-      step_const_word || step_const_write || step_check_inv || step_test_vec ||
-      step_trip_sub || step_trip || step_drain_fence);
 
   // outstanding work, tracked apart from the state so that a drain sees it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fc_pending <= 1'b0;
       prg_pending <= 1'b0;
       fences_pending <= 2'd0;
     end else begin
-      if (fc_accept) fc_pending <= 1'b1;
-      else if (fc_done) fc_pending <= 1'b0;
       if (prg_accept) prg_pending <= 1'b1;
       else if (ld_prg_done) prg_pending <= 1'b0;
       fences_pending <= fences_pending + ((op_accept && ld_op[LOP_FENCE]) ? 2'd1 : 2'd0) -
@@ -362,30 +441,25 @@ module sjp_keysetup_load (
       cram_bank_base <= {CADDR_W{1'b0}};
       cram_class_base <= {CADDR_W{1'b0}};
       rs_bank_base <= {RS_W{1'b0}};
-      r2_below <= 1'b0;
-      r2_converting <= 1'b0;
-      fc_failed <= 1'b0;
+      private_key <= 1'b0;
+      half_class <= {CLASS_W{1'b0}};
+      primes_ready <= 1'b0;
+      conv_start <= 1'b0;
+      steps_start <= 1'b0;
       const_kind <= CONST_FIRST;
       row <= {ROW_W{1'b0}};
-      test_base <= 1'b0;
-      second_program <= 1'b0;
-      rs_valid <= 1'b0;
       fm_start <= 1'b0;
       ld_finish <= 1'b0;
       ld_status <= ST_OK;
       ld_words <= {WORDS_W{1'b0}};
       ld_class <= {CLASS_W{1'b0}};
       ld_ebits <= 7'd0;
+      ld_private <= 1'b0;
     end else begin
-      fm_start  <= 1'b0;
+      fm_start <= 1'b0;
       ld_finish <= 1'b0;
-      if (rs_accept) rs_valid <= 1'b0;
-      if (fc_done && fc_bus_error) fc_failed <= 1'b1;
-      if (fc_accept && convert_r2) r2_converting <= 1'b1;
-      if (fc_done && r2_converting) begin
-        r2_converting <= 1'b0;
-        r2_below <= fc_below;
-      end
+      conv_start <= 1'b0;
+      steps_start <= 1'b0;
       if (ld_abort && running) abort_seen <= 1'b1;
 
       if (waiting) begin
@@ -407,8 +481,9 @@ module sjp_keysetup_load (
               ks_base <= ld_bank * KS_BANK_WORDS[KS_ADDR_W-1:0];
               cram_bank_base <= CRAM_BANK[CADDR_W-1:0] + ld_bank * BANK_WORDS[CADDR_W-1:0];
               rs_bank_base <= RS_BANK_BASE[RS_W-1:0] + ld_bank * BANK_SCALARS[RS_W-1:0];
-              fc_failed <= 1'b0;
-              r2_below <= 1'b0;
+              private_key <= 1'b0;
+              primes_ready <= 1'b0;
+              ld_private <= 1'b0;
               ld_status <= ST_OK;
             end
           end
@@ -420,6 +495,8 @@ module sjp_keysetup_load (
             ld_words <= size_bits[6+:WORDS_W];
             ld_class <= size_class;
             ld_ebits <= header_ebits[6:0];
+            private_key <= header_private;
+            half_class <= size_half_class;
             cram_class_base <= CRAM_CLASS[CADDR_W-1:0] +
                 {{(CADDR_W - CLASS_W) {1'b0}}, size_class - 1'b1} * CLASS_STRIDE[CADDR_W-1:0];
             if (bus_failed) begin
@@ -433,7 +510,7 @@ module sjp_keysetup_load (
             end
           end
 
-          // N and R2
+          // N and R2, then the conversions start
           ST_BODY_REQ:  state <= ST_BODY_DATA;
           ST_BODY_DATA: if (fetch_done) state <= ST_BODY_CHECK;
           ST_BODY_CHECK: begin
@@ -444,26 +521,37 @@ module sjp_keysetup_load (
               ld_status <= ST_KEY_INVALID;
               state <= ST_DRAIN;
             end else begin
-              state <= ST_CONV_N;
+              state <= private_key ? ST_PRIV_REQ : ST_CONV_WAIT;
+              conv_start <= 1'b1;
             end
           end
 
-          // conversions, R2 overlaps the inversion
-          ST_CONV_N: if (fc_accept) state <= ST_CONV_N_WAIT;
-          ST_CONV_N_WAIT: begin
-            if (fc_done) begin
-              if (fc_bus_error) begin
+          // p, q, dp, dq, qinv, R2p and R2q while N converts
+          ST_PRIV_REQ:  state <= ST_PRIV_DATA;
+          ST_PRIV_DATA: if (fetch_done) state <= ST_PRIV_CHECK;
+          ST_PRIV_CHECK: begin
+            if (bus_failed) begin
+              ld_status <= ST_BUS_ERROR;
+              state <= ST_DRAIN;
+            end else if (!primes_ok) begin
+              ld_status <= ST_KEY_INVALID;
+              state <= ST_DRAIN;
+            end else begin
+              primes_ready <= 1'b1;
+              state <= ST_CONV_WAIT;
+            end
+          end
+
+          // the inversion starts on N (and p and q), R2 and the rest overlap it
+          ST_CONV_WAIT: begin
+            if (conv_done[ENTRY_N] && primes_converted) begin
+              if (conv_bus_error) begin
                 ld_status <= ST_BUS_ERROR;
                 state <= ST_DRAIN;
               end else begin
-                state <= ST_CONV_R2;
+                state <= ST_FERMAT;
+                fm_start <= 1'b1;
               end
-            end
-          end
-          ST_CONV_R2: begin
-            if (fc_accept) begin
-              state <= ST_FERMAT;
-              fm_start <= 1'b1;
             end
           end
           ST_FERMAT: begin
@@ -479,7 +567,7 @@ module sjp_keysetup_load (
             end
           end
 
-          // bank constants through the CWREG
+          // N's bank constants through the CWREG
           ST_CONST_WORD: begin
             if (op_accept) begin
               waiting <= 1'b1;
@@ -493,19 +581,24 @@ module sjp_keysetup_load (
                 state <= ST_CONST_WORD;
               end else begin
                 row <= {ROW_W{1'b0}};
-                const_kind <= const_kind + 1'b1;
-                if (const_r2_next) state <= ST_R2_WAIT;
-                else if (const_last) state <= ST_CHECK_INV;
-                else state <= ST_CONST_WORD;
+                const_kind <= const_next;
+                if (const_r2_next) begin
+                  state <= ST_R2_WAIT;
+                end else if (const_last) begin
+                  state <= ST_STEPS;
+                  steps_start <= 1'b1;
+                end else begin
+                  state <= ST_CONST_WORD;
+                end
               end
             end
           end
           ST_R2_WAIT: begin
-            if (!fc_pending) begin
-              if (fc_failed) begin
+            if (conv_done[ENTRY_R2]) begin
+              if (conv_bus_error) begin
                 ld_status <= ST_BUS_ERROR;
                 state <= ST_DRAIN;
-              end else if (!r2_below) begin
+              end else if (conv_invalid) begin
                 ld_status <= ST_KEY_INVALID;
                 state <= ST_DRAIN;
               end else begin
@@ -514,83 +607,16 @@ module sjp_keysetup_load (
             end
           end
 
-          // N times its inverse is 1 in every left channel
-          ST_CHECK_INV: begin
-            if (op_accept) begin
-              if (row_last) begin
-                row <= {ROW_W{1'b0}};
-                waiting <= 1'b1;
-                resume <= ST_CHECK_INV_TEST;
-              end else begin
-                row <= row + 1'b1;
-              end
-            end
-          end
-          ST_CHECK_INV_TEST: begin
-            if (ld_check_fail) begin
-              ld_status <= ST_KEY_INVALID;
+          ST_STEPS: begin
+            if (steps_done) begin
+              ld_status <= steps_status;
               state <= ST_DRAIN;
-            end else begin
-              state <= ST_TEST_VEC;
-              test_base <= 1'b0;
-              rs_valid <= 1'b1;
             end
-          end
-
-          // test value 3 in every channel
-          ST_TEST_VEC: begin
-            if (op_accept) begin
-              if (row_last) begin
-                row <= {ROW_W{1'b0}};
-                test_base <= 1'b1;
-                if (test_base) begin
-                  waiting <= 1'b1;
-                  resume  <= ST_TEST_RS;
-                end
-              end else begin
-                row <= row + 1'b1;
-              end
-            end
-          end
-          ST_TEST_RS: begin
-            if (!rs_valid) begin
-              state <= ST_ENTER;
-              second_program <= 1'b0;
-            end
-          end
-
-          // into and out of Montgomery form
-          ST_ENTER: if (prg_accept) state <= ST_PRG_WAIT;
-          ST_LEAVE: if (prg_accept) state <= ST_PRG_WAIT;
-          ST_PRG_WAIT: begin
-            if (!prg_pending) begin
-              second_program <= 1'b1;
-              state <= second_program ? ST_CHECK_TRIP_SUB : ST_LEAVE;
-            end
-          end
-
-          // (v - 3) times N^-1 is one small integer in every left channel
-          ST_CHECK_TRIP_SUB: if (op_accept) state <= ST_CHECK_TRIP;
-          ST_CHECK_TRIP: begin
-            if (op_accept) begin
-              if (row_last) begin
-                row <= {ROW_W{1'b0}};
-                waiting <= 1'b1;
-                resume <= ST_CHECK_TRIP_TEST;
-              end else begin
-                row   <= row + 1'b1;
-                state <= ST_CHECK_TRIP_SUB;
-              end
-            end
-          end
-          ST_CHECK_TRIP_TEST: begin
-            if (ld_check_fail) ld_status <= ST_KEY_INVALID;
-            state <= ST_DRAIN;
           end
 
           // Wait for every read, conversion and program, then let one fenced
           // op pass so that nothing of this load is left in the lanes.
-          ST_DRAIN: if (drained && !rs_valid) state <= ST_DRAIN_FENCE;
+          ST_DRAIN: if (drained) state <= ST_DRAIN_FENCE;
           ST_DRAIN_FENCE: begin
             if (op_accept) begin
               waiting <= 1'b1;
@@ -599,6 +625,7 @@ module sjp_keysetup_load (
           end
           ST_FINISH: begin
             if (stopping) ld_status <= ST_ABORTED;
+            ld_private <= private_key && !stopping && (ld_status == ST_OK);
             ld_finish <= 1'b1;
             state <= ST_IDLE;
           end

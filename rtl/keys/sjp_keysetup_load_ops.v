@@ -1,7 +1,7 @@
 // Request words of a key load. The step machine in sjp_keysetup_load selects
-// the step, and we form its lane op, program descriptor, conversion target or
-// redundant word from the step registers. We also own the setup vector map and
-// run the Fermat inversion of N, whose ops go out on the same port.
+// the step, and we form its lane op or conversion request from the step
+// registers. We also run the Fermat inversions of N, and of p and q for a
+// private key, whose ops go out on the same port.
 module sjp_keysetup_load_ops (
     clk,
     rst_n,
@@ -11,31 +11,33 @@ module sjp_keysetup_load_ops (
     lo_stop,
     lo_const_word,
     lo_const_write,
-    lo_check_inv,
-    lo_test_vec,
-    lo_trip_sub,
-    lo_trip,
     lo_drain_fence,
-    lo_leave,
-    lo_convert_r2,
-    lo_bank,
+    lo_private,
     lo_class,
     lo_row,
     lo_row_last,
     lo_const_kind,
     lo_const_r2_next,
+    lo_const_next,
     lo_const_last,
-    lo_test_base,
     lo_cram_class_base,
     lo_cram_bank_base,
+    lo_ks_base,
+    lo_rs_bank_base,
+    lo_words,
+    lo_half_class,
+    lo_convert_entry,
     lo_fermat_valid,
     lo_op,
     lo_op_ready,
     lo_fence,
-    lo_prg_desc,
-    lo_convert_vec,
-    lo_rs_addr,
-    lo_rs_data
+    lo_fc_src,
+    lo_fc_words,
+    lo_fc_class,
+    lo_fc_vec,
+    lo_fc_rs,
+    lo_fc_cmp,
+    lo_fc_cmp_addr
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -57,61 +59,81 @@ module sjp_keysetup_load_ops (
 
   input lo_const_word;
   input lo_const_write;
-  input lo_check_inv;
-  input lo_test_vec;
-  input lo_trip_sub;
-  input lo_trip;
   input lo_drain_fence;
-  input lo_leave;
-  input lo_convert_r2;
+  input lo_private;
 
-  input [BANK_W-1:0] lo_bank;
   input [CLASS_W-1:0] lo_class;
   input [ROW_W-1:0] lo_row;
   input lo_row_last;
   input [2:0] lo_const_kind;
   output lo_const_r2_next;
+  output [2:0] lo_const_next;
   output lo_const_last;
-  input lo_test_base;
   input [CADDR_W-1:0] lo_cram_class_base;
   input [CADDR_W-1:0] lo_cram_bank_base;
+  input [KS_ADDR_W-1:0] lo_ks_base;
+  input [RS_W-1:0] lo_rs_bank_base;
+  input [WORDS_W-1:0] lo_words;
+  input [CLASS_W-1:0] lo_half_class;
+  input [2:0] lo_convert_entry;
 
   output lo_fermat_valid;
   output reg [LOP_W-1:0] lo_op;
   input lo_op_ready;
   input lo_fence;
-  output reg [PRG_W-1:0] lo_prg_desc;
-  output [VEC_W-1:0] lo_convert_vec;
-  output [RS_W-1:0] lo_rs_addr;
-  output [31:0] lo_rs_data;
+  output reg [31:0] lo_fc_src;
+  output reg [WORDS_W-1:0] lo_fc_words;
+  output reg [CLASS_W-1:0] lo_fc_class;
+  output reg [VEC_W-1:0] lo_fc_vec;
+  output reg [RS_W-1:0] lo_fc_rs;
+  output reg lo_fc_cmp;
+  output reg [KS_ADDR_W-1:0] lo_fc_cmp_addr;
 
-  // setup vectors
+  // setup vectors, the map of sjp_keysetup_step_table
   localparam integer VEC_N_ID = VEC_SETUP_BASE;
   localparam integer VEC_R2_ID = VEC_SETUP_BASE + 1;
   localparam integer VEC_NINV_ID = VEC_SETUP_BASE + 2;
-  localparam integer VEC_TEST_ID = VEC_SETUP_BASE + 3;
-  localparam integer VEC_ENTER_ID = VEC_SETUP_BASE + 4;
-  localparam integer VEC_LEAVE_ID = VEC_SETUP_BASE + 5;
+  localparam integer VEC_QINV_ID = VEC_SETUP_BASE + 3;
+  localparam integer VEC_P_ID = VEC_SETUP_BASE + 6;
+  localparam integer VEC_Q_ID = VEC_SETUP_BASE + 7;
+  localparam integer VEC_PINV_ID = VEC_SETUP_BASE + 8;
+  localparam integer VEC_QINVERSE_ID = VEC_SETUP_BASE + 9;
+  localparam integer VEC_R2P_ID = VEC_SETUP_BASE + 10;
+  localparam integer VEC_R2Q_ID = VEC_SETUP_BASE + 11;
   localparam [VEC_W-1:0] VEC_N = VEC_N_ID[VEC_W-1:0];
   localparam [VEC_W-1:0] VEC_R2 = VEC_R2_ID[VEC_W-1:0];
   localparam [VEC_W-1:0] VEC_NINV = VEC_NINV_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_TEST = VEC_TEST_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_ENTER = VEC_ENTER_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_LEAVE = VEC_LEAVE_ID[VEC_W-1:0];
-  localparam [31:0] TEST_VALUE = 32'd3;
+  localparam [VEC_W-1:0] VEC_QINV = VEC_QINV_ID[VEC_W-1:0];
+  localparam [VEC_W-1:0] VEC_P = VEC_P_ID[VEC_W-1:0];
+  localparam [VEC_W-1:0] VEC_Q = VEC_Q_ID[VEC_W-1:0];
+  localparam [VEC_W-1:0] VEC_PINV = VEC_PINV_ID[VEC_W-1:0];
+  localparam [VEC_W-1:0] VEC_QINVERSE = VEC_QINVERSE_ID[VEC_W-1:0];
+  localparam [VEC_W-1:0] VEC_R2P = VEC_R2P_ID[VEC_W-1:0];
+  localparam [VEC_W-1:0] VEC_R2Q = VEC_R2Q_ID[VEC_W-1:0];
+  localparam [VEC_W-1:0] VEC_T = VEC_R2Q_ID[VEC_W-1:0];
 
-  // constant kinds in write order, the R2 pair last
+  // conversion list entries
+  localparam [2:0] ENTRY_N = 3'd0;
+  localparam [2:0] ENTRY_P = 3'd1;
+  localparam [2:0] ENTRY_Q = 3'd2;
+  localparam [2:0] ENTRY_R2 = 3'd3;
+  localparam [2:0] ENTRY_R2P = 3'd4;
+  localparam [2:0] ENTRY_R2Q = 3'd5;
+  localparam [2:0] ENTRY_QINV = 3'd6;
+
+  // constant kinds in write order, the R2 pair last, -N^-1 for private keys only
   localparam [2:0] CONST_C = 3'd0;
   localparam [2:0] CONST_B = 3'd1;
   localparam [2:0] CONST_NINV = 3'd2;
-  localparam [2:0] CONST_R2_LEFT = 3'd3;
-  localparam [2:0] CONST_R2_RIGHT = 3'd4;
+  localparam [2:0] CONST_NNINV = 3'd3;
+  localparam [2:0] CONST_R2_LEFT = 3'd4;
+  localparam [2:0] CONST_R2_RIGHT = 3'd5;
 
   wire [ROW_W-1:0] last_row = lo_class[ROW_W-1:0];
-  wire [31:0] class_k_plus_one = LANES[31:0] * {{(32 - CLASS_W) {1'b0}}, lo_class} + 32'd2;
 
   // the step machine waits for the R2 conversion ahead of the R2 pair
-  assign lo_const_r2_next = (lo_const_kind == CONST_NINV);
+  assign lo_const_r2_next = (lo_const_kind == (lo_private ? CONST_NNINV : CONST_NINV));
+  assign lo_const_next = lo_const_r2_next ? CONST_R2_LEFT : lo_const_kind + 3'd1;
   assign lo_const_last = (lo_const_kind == CONST_R2_RIGHT);
 
   // working RAM addresses
@@ -125,9 +147,29 @@ module sjp_keysetup_load_ops (
     end
   endfunction
 
-  // Fermat engine
+  // Fermat engine, one group of chains for each of N, p and q
+  wire [4:0] fm_group;
   wire [3:0] fm_row;
   wire [LOP_W-1:0] fm_op;
+  reg [VEC_W-1:0] fm_x_vec;
+  reg [VEC_W-1:0] fm_r_vec;
+
+  always @(*) begin
+    case (fm_group)
+      5'd1: begin
+        fm_x_vec = VEC_P;
+        fm_r_vec = VEC_PINV;
+      end
+      5'd2: begin
+        fm_x_vec = VEC_Q;
+        fm_r_vec = VEC_QINVERSE;
+      end
+      default: begin
+        fm_x_vec = VEC_N;
+        fm_r_vec = VEC_NINV;
+      end
+    endcase
+  end
 
   sjp_keysetup_fermat #(
       .LANES(LANES),
@@ -137,53 +179,99 @@ module sjp_keysetup_load_ops (
       .clk(clk),
       .rst_n(rst_n),
       .fm_start(lo_fermat_start),
-      .fm_groups(5'd1),
+      .fm_groups(lo_private ? 5'd3 : 5'd1),
       .fm_rows(last_row + 4'd1),
       .fm_abort(lo_stop),
       /* verilator lint_off PINCONNECTEMPTY */
-      // one group, addressed by row alone
+      // chains are addressed by group and row
       .fm_busy(),
       .fm_done(lo_fermat_done),
       .fm_chain(),
-      .fm_group(),
       /* verilator lint_on PINCONNECTEMPTY */
+      .fm_group(fm_group),
       .fm_row(fm_row),
       .fm_base(1'b0),
       .fm_mod_bcast(1'b0),
       .fm_mod_c(12'd0),
       .fm_cond_bcast(1'b0),
       .fm_exponent(32'd0),
-      .fm_x_addr(vector_word(VEC_N, 1'b0, fm_row[ROW_W-1:0])),
-      .fm_r_addr(vector_word(VEC_NINV, 1'b0, fm_row[ROW_W-1:0])),
+      .fm_x_addr(vector_word(fm_x_vec, 1'b0, fm_row[ROW_W-1:0])),
+      .fm_r_addr(vector_word(fm_r_vec, 1'b0, fm_row[ROW_W-1:0])),
       .fm_op_valid(lo_fermat_valid),
       .fm_op(fm_op),
       .fm_op_ready(lo_op_ready && lo_fermat),
       .fm_fence(lo_fence && lo_fermat)
   );
 
-  // conversion targets and the redundant word of the test vector
-  assign lo_convert_vec = lo_convert_r2 ? VEC_R2 : VEC_N;
-  assign lo_rs_addr = {{(RS_W - VEC_W) {1'b0}}, VEC_TEST};
-  assign lo_rs_data = TEST_VALUE;
+  // conversion requests of the list entries
+  wire [  WORDS_W-1:0] half_words = {1'b0, lo_words[WORDS_W-1:1]};
+  reg  [KS_ADDR_W-1:0] fc_source;
 
-  // programs
   always @(*) begin
-    lo_prg_desc = {PRG_W{1'b0}};
-    lo_prg_desc[PRG_KIND+:2] = PRG_PRODUCT;
-    lo_prg_desc[PRG_CLASS+:CLASS_W] = lo_class;
-    lo_prg_desc[PRG_BANK+:BANK_W] = lo_bank;
-    if (lo_leave) begin
-      lo_prg_desc[PRG_X_SRC+:2] = SRC_WRAM;
-      lo_prg_desc[PRG_Y_SRC+:2] = SRC_ONE;
-      lo_prg_desc[PRG_X+:VEC_W] = VEC_ENTER;
-      lo_prg_desc[PRG_Z+:VEC_W] = VEC_LEAVE;
-    end else begin
-      lo_prg_desc[PRG_X_SRC+:2] = SRC_WRAM;
-      lo_prg_desc[PRG_Y_SRC+:2] = SRC_BANK;
-      lo_prg_desc[PRG_Y_KIND+:KIND_W] = BK_R2[KIND_W-1:0];
-      lo_prg_desc[PRG_X+:VEC_W] = VEC_TEST;
-      lo_prg_desc[PRG_Z+:VEC_W] = VEC_ENTER;
-    end
+    fc_source = lo_ks_base + KS_N[KS_ADDR_W-1:0];
+    lo_fc_words = lo_words;
+    lo_fc_class = lo_class;
+    lo_fc_vec = VEC_N;
+    lo_fc_rs = lo_rs_bank_base + BS_N[RS_W-1:0];
+    lo_fc_cmp = 1'b0;
+    lo_fc_cmp_addr = lo_ks_base + KS_N[KS_ADDR_W-1:0];
+    case (lo_convert_entry)
+      ENTRY_N: lo_fc_vec = VEC_N;
+      ENTRY_P: begin
+        fc_source = lo_ks_base + KS_P[KS_ADDR_W-1:0];
+        lo_fc_words = half_words;
+        lo_fc_vec = VEC_P;
+        lo_fc_rs = lo_rs_bank_base + BS_P[RS_W-1:0];
+      end
+      ENTRY_Q: begin
+        fc_source = lo_ks_base + KS_Q[KS_ADDR_W-1:0];
+        lo_fc_words = half_words;
+        lo_fc_vec = VEC_Q;
+        lo_fc_rs = {{(RS_W - VEC_W) {1'b0}}, VEC_Q};
+      end
+      ENTRY_R2: begin
+        fc_source = lo_ks_base + KS_R2[KS_ADDR_W-1:0];
+        lo_fc_vec = VEC_R2;
+        lo_fc_rs  = lo_rs_bank_base + BS_R2[RS_W-1:0];
+        lo_fc_cmp = 1'b1;
+      end
+      ENTRY_R2P: begin
+        fc_source = lo_ks_base + KS_R2P[KS_ADDR_W-1:0];
+        lo_fc_words = half_words;
+        lo_fc_class = lo_half_class;
+        lo_fc_vec = VEC_R2P;
+        lo_fc_rs = lo_rs_bank_base + BS_R2P[RS_W-1:0];
+        lo_fc_cmp = 1'b1;
+        lo_fc_cmp_addr = lo_ks_base + KS_P[KS_ADDR_W-1:0];
+      end
+      ENTRY_R2Q: begin
+        fc_source = lo_ks_base + KS_R2Q[KS_ADDR_W-1:0];
+        lo_fc_words = half_words;
+        lo_fc_class = lo_half_class;
+        lo_fc_vec = VEC_R2Q;
+        lo_fc_rs = lo_rs_bank_base + BS_R2Q[RS_W-1:0];
+        lo_fc_cmp = 1'b1;
+        lo_fc_cmp_addr = lo_ks_base + KS_Q[KS_ADDR_W-1:0];
+      end
+      ENTRY_QINV: begin
+        fc_source = lo_ks_base + KS_QINV[KS_ADDR_W-1:0];
+        lo_fc_words = half_words;
+        lo_fc_class = lo_half_class;
+        lo_fc_vec = VEC_QINV;
+        lo_fc_rs = lo_rs_bank_base + BS_QINV[RS_W-1:0];
+        lo_fc_cmp = 1'b1;
+        lo_fc_cmp_addr = lo_ks_base + KS_P[KS_ADDR_W-1:0];
+      end
+      // 2^(S/2) has one word more than the primes
+      default: begin
+        fc_source = KS_T_BASE[KS_ADDR_W-1:0];
+        lo_fc_words = half_words + 1'b1;
+        lo_fc_class = lo_half_class;
+        lo_fc_vec = VEC_T;
+        lo_fc_rs = {{(RS_W - VEC_W) {1'b0}}, VEC_T};
+      end
+    endcase
+    lo_fc_src = {{(32 - KS_ADDR_W) {1'b0}}, fc_source};
   end
 
   // constant sources
@@ -210,7 +298,8 @@ module sjp_keysetup_load_ops (
         const_from_cram = 1'b1;
         const_bank_kind = BK_B[2:0];
       end
-      CONST_NINV: const_bank_kind = BK_NINV[2:0];
+      CONST_NINV:  const_bank_kind = BK_NINV[2:0];
+      CONST_NNINV: const_bank_kind = BK_NNINV[2:0];
       CONST_R2_LEFT: begin
         const_source = VEC_R2;
         const_bank_kind = BK_R2[2:0];
@@ -237,10 +326,18 @@ module sjp_keysetup_load_ops (
       lo_op = fm_op;
     end else if (lo_const_word) begin
       lo_op[LOP_FENCE] = 1'b1;
-      lo_op[LOP_BASE] = const_base;
-      lo_op[LOP_SEL_A+:2] = SEL_A_WRAM;
-      lo_op[LOP_WA0+:WADDR_W] = vector_word(const_source, const_base, lo_row);
-      lo_op[LOP_SEL_B+:2] = const_from_cram ? SEL_B_CRAM : SEL_B_ONE;
+      lo_op[LOP_BASE]  = const_base;
+      if (lo_const_kind == CONST_NNINV) begin
+        // m - 1 times N^-1 is -N^-1
+        lo_op[LOP_SEL_A+:2] = SEL_A_MSUB;
+        lo_op[LOP_BUS+:32] = 32'd1;
+        lo_op[LOP_SEL_B+:2] = SEL_B_WRAM;
+        lo_op[LOP_WA1+:WADDR_W] = vector_word(VEC_NINV, 1'b0, lo_row);
+      end else begin
+        lo_op[LOP_SEL_A+:2] = SEL_A_WRAM;
+        lo_op[LOP_WA0+:WADDR_W] = vector_word(const_source, const_base, lo_row);
+        lo_op[LOP_SEL_B+:2] = const_from_cram ? SEL_B_CRAM : SEL_B_ONE;
+      end
       lo_op[LOP_CA+:CADDR_W] = lo_cram_class_base + const_class_kind * ROWS[CADDR_W-1:0] +
           {{(CADDR_W - ROW_W) {1'b0}}, lo_row};
       lo_op[LOP_DST_CWREG] = 1'b1;
@@ -251,41 +348,6 @@ module sjp_keysetup_load_ops (
       lo_op[LOP_CWRITE_DATA] = 1'b1;
       lo_op[LOP_CA+:CADDR_W] = lo_cram_bank_base + const_bank_kind * ROWS[CADDR_W-1:0] +
           {{(CADDR_W - ROW_W) {1'b0}}, lo_row};
-    end else if (lo_check_inv) begin
-      lo_op[LOP_FENCE] = lo_row_last;
-      lo_op[LOP_SEL_A+:2] = SEL_A_WRAM;
-      lo_op[LOP_WA0+:WADDR_W] = vector_word(VEC_N, 1'b0, lo_row);
-      lo_op[LOP_SEL_B+:2] = SEL_B_WRAM;
-      lo_op[LOP_WA1+:WADDR_W] = vector_word(VEC_NINV, 1'b0, lo_row);
-      lo_op[LOP_DST_CHECK] = 1'b1;
-      lo_op[LOP_CHECK_CLEAR] = (lo_row == {ROW_W{1'b0}});
-      lo_op[LOP_BUS+:32] = 32'd1;
-    end else if (lo_test_vec) begin
-      lo_op[LOP_ALL_LANES] = 1'b1;
-      lo_op[LOP_FENCE] = lo_row_last && lo_test_base;
-      lo_op[LOP_BASE] = lo_test_base;
-      lo_op[LOP_SEL_A+:2] = SEL_A_BUS;
-      lo_op[LOP_BUS+:32] = TEST_VALUE;
-      lo_op[LOP_SEL_B+:2] = SEL_B_ONE;
-      lo_op[LOP_DST_WRAM] = 1'b1;
-      lo_op[LOP_WD+:WADDR_W] = vector_word(VEC_TEST, lo_test_base, lo_row);
-    end else if (lo_trip_sub) begin
-      lo_op[LOP_LAST] = 1'b0;
-      lo_op[LOP_SEL_A+:2] = SEL_A_MSUB;
-      lo_op[LOP_BUS+:32] = TEST_VALUE;
-      lo_op[LOP_SEL_B+:2] = SEL_B_WRAM;
-      lo_op[LOP_WA1+:WADDR_W] = vector_word(VEC_NINV, 1'b0, lo_row);
-    end else if (lo_trip) begin
-      lo_op[LOP_CLEAR] = 1'b0;
-      lo_op[LOP_FENCE] = lo_row_last;
-      lo_op[LOP_SEL_A+:2] = SEL_A_WRAM;
-      lo_op[LOP_WA0+:WADDR_W] = vector_word(VEC_LEAVE, 1'b0, lo_row);
-      lo_op[LOP_SEL_B+:2] = SEL_B_WRAM;
-      lo_op[LOP_WA1+:WADDR_W] = vector_word(VEC_NINV, 1'b0, lo_row);
-      lo_op[LOP_DST_CHECK] = 1'b1;
-      lo_op[LOP_CHECK_SAME] = 1'b1;
-      lo_op[LOP_CHECK_CLEAR] = (lo_row == {ROW_W{1'b0}});
-      lo_op[LOP_BUS+:32] = class_k_plus_one;
     end else if (lo_drain_fence) begin
       lo_op[LOP_KIND+:2] = LOP_KIND_NOP;
       lo_op[LOP_CLEAR] = 1'b0;

@@ -1,8 +1,9 @@
 // Key store: one single-port RAM of 64-bit words holding the binary key
 // material of every bank, shared round-robin by key setup (client 0, read and
-// write), the forward converter (client 1) and the reverse converter
-// (client 2). One request is accepted per cycle, and read data returns
-// exactly three cycles after the accept cycle.
+// write), the forward converter (client 1), the reverse converter (client 2)
+// and the exponentiation controller (client 3, read only). One request is
+// accepted per cycle, and read data returns exactly three cycles after the
+// accept cycle.
 module sjp_keystore (
     clk,
     rst_n,
@@ -24,7 +25,8 @@ module sjp_keystore (
   `include "sjp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CLIENTS = 3;
+  localparam CLIENTS = 4;
+  localparam CLIENT_W = 2;
   localparam WORD = 64;
 
   input clk;
@@ -38,35 +40,37 @@ module sjp_keystore (
   output [CLIENTS*WORD-1:0] ks_rsp_data;
 
   // round-robin grant, the client after the last one granted goes first
-  reg [CLIENTS-1:0] ks_last_grant;
+  reg [CLIENT_W-1:0] ks_last_grant;
   reg [CLIENTS-1:0] ks_grant;
+  reg [CLIENT_W-1:0] ks_candidate;
+  integer offset;
 
   always @(*) begin
     ks_grant = {CLIENTS{1'b0}};
-    case (ks_last_grant)
-      3'b001: begin
-        if (ks_req_valid[1]) ks_grant = 3'b010;
-        else if (ks_req_valid[2]) ks_grant = 3'b100;
-        else if (ks_req_valid[0]) ks_grant = 3'b001;
+    for (offset = CLIENTS; offset >= 1; offset = offset - 1) begin
+      ks_candidate = ks_last_grant + offset[CLIENT_W-1:0];
+      if (ks_req_valid[ks_candidate]) begin
+        ks_grant = {CLIENTS{1'b0}};
+        ks_grant[ks_candidate] = 1'b1;
       end
-      3'b010: begin
-        if (ks_req_valid[2]) ks_grant = 3'b100;
-        else if (ks_req_valid[0]) ks_grant = 3'b001;
-        else if (ks_req_valid[1]) ks_grant = 3'b010;
-      end
-      default: begin
-        if (ks_req_valid[0]) ks_grant = 3'b001;
-        else if (ks_req_valid[1]) ks_grant = 3'b010;
-        else if (ks_req_valid[2]) ks_grant = 3'b100;
-      end
-    endcase
+    end
   end
 
   assign ks_req_ready = ks_grant;
 
+  reg [CLIENT_W-1:0] ks_grant_index;
+  integer index_i;
+
+  always @(*) begin
+    ks_grant_index = {CLIENT_W{1'b0}};
+    for (index_i = 0; index_i < CLIENTS; index_i = index_i + 1) begin
+      if (ks_grant[index_i]) ks_grant_index = index_i[CLIENT_W-1:0];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ks_last_grant <= 3'b100;
-    else if (|ks_grant) ks_last_grant <= ks_grant;
+    if (!rst_n) ks_last_grant <= {CLIENT_W{1'b1}};
+    else if (|ks_grant) ks_last_grant <= ks_grant_index;
   end
 
   // request stage

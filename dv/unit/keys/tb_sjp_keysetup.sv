@@ -51,6 +51,7 @@ module tb_sjp_keysetup;
   wire [CLASS_W-1:0] load_class;
   wire [6:0] load_ebits;
   wire [63:0] load_e;
+  wire load_private;
   logic load_abort = 1'b0;
   logic zero_valid = 1'b0;
   logic [BANK_W-1:0] zero_bank = '0;
@@ -68,6 +69,8 @@ module tb_sjp_keysetup;
   wire ks_rs_valid;
   wire [RS_W-1:0] ks_rs_addr;
   wire [31:0] ks_rs_data;
+  wire ks_rs_copy;
+  wire [RS_W-1:0] ks_rs_src;
   wire ks_rs_ready;
   wire [SLOTS-1:0] check_fail;
 
@@ -155,6 +158,7 @@ module tb_sjp_keysetup;
       .load_class(load_class),
       .load_ebits(load_ebits),
       .load_e(load_e),
+      .load_private(load_private),
       .load_abort(load_abort),
       .zero_valid(zero_valid),
       .zero_bank(zero_bank),
@@ -171,6 +175,8 @@ module tb_sjp_keysetup;
       .ks_rs_valid(ks_rs_valid),
       .ks_rs_addr(ks_rs_addr),
       .ks_rs_data(ks_rs_data),
+      .ks_rs_copy(ks_rs_copy),
+      .ks_rs_src(ks_rs_src),
       .ks_rs_ready(ks_rs_ready),
       .check_fail(check_fail[SERVICE_SLOT]),
       .fc_req_valid(fc_req_valid),
@@ -266,8 +272,8 @@ module tb_sjp_keysetup;
       .ks_rs_valid(ks_rs_valid),
       .ks_rs_addr(ks_rs_addr),
       .ks_rs_data(ks_rs_data),
-      .ks_rs_copy(1'b0),
-      .ks_rs_src({RS_W{1'b0}}),
+      .ks_rs_copy(ks_rs_copy),
+      .ks_rs_src(ks_rs_src),
       .ks_rs_ready(ks_rs_ready)
   );
 
@@ -624,6 +630,7 @@ module tb_sjp_keysetup;
       .fc_req_rs({fc_req_rs, {RS_W{1'b0}}}),
       .fc_req_cmp({fc_req_cmp, 1'b0}),
       .fc_req_cmp_addr({fc_req_cmp_addr, {KS_ADDR_W{1'b0}}}),
+      .fc_req_clear(2'b00),
       .fc_req_ready(converter_req_ready),
       .fc_done(converter_done),
       .fc_below(converter_below),
@@ -778,12 +785,13 @@ module tb_sjp_keysetup;
 `endif
 
   // ------------------------------------------------------------------
-  // Cycle watchdogs. The table build takes about 60,000 cycles in either build,
-  // and no load here needs more than about 6,300. We allow loads the key setup
-  // target of 25,000 cycles, which also covers a zeroize and a product that
-  // waits behind a load.
+  // Cycle watchdogs. The table build takes about 60,000 cycles in either build.
+  // A public load needs at most about 6,300 cycles, but a 2,048-bit private
+  // load in the small build takes about 17,000 alone and more beside jobs, so
+  // we allow 100,000. This also covers a zeroize and a product that waits
+  // behind a load.
   localparam int TableLimit = 250_000;
-  localparam int LoadLimit = 25_000;
+  localparam int LoadLimit = 100_000;
   localparam int ProbeLimit = 100;
 
   // ------------------------------------------------------------------
@@ -1078,6 +1086,506 @@ module tb_sjp_keysetup;
   endtask
 
   // ------------------------------------------------------------------
+  // A multiple of 3 with R2 off by N/3. The test value 3 would carry the
+  // error through the round trip, the value 2 does not.
+  task automatic check_r2_modulus_three();
+    wide_t third;
+    wide_t n;
+    wide_t r2;
+    wide_t wrong_r2;
+    bit [2:0] status;
+    int cycles;
+    bit ok;
+    do begin
+      third = '0;
+      for (int w = 0; w < key_bits / 32; w++) third[w*32+:32] = $urandom;
+      third[key_bits-1] = 1'b0;
+      third[key_bits-2] = 1'b0;
+      third[key_bits-3] = 1'b1;
+      third[0] = 1'b1;
+      n = wide_mul_small(third, 3);
+      ok = 1'b1;
+      for (int i = 0; i < key_k; i++) begin
+        if (gcd(wide_mod(n, left_modulus(i)), left_modulus(i)) != 1) ok = 1'b0;
+      end
+    end while (!ok);
+    r2 = r2_of(n);
+    wrong_r2 = r2 + third;
+    if (wrong_r2 >= n) wrong_r2 = wrong_r2 - n;
+
+    write_blob(BLOB_BAD_R2, public_header(key_bits, 0, 17), 64'h10001, n, r2);
+    run_load(5, BLOB_BAD_R2, status, cycles);
+    check(status == ST_OK, $sformatf("N divisible by 3, right R2: status %0d", status));
+    check_bank_constants(5, n, r2);
+    write_blob(BLOB_BAD_R2, public_header(key_bits, 0, 17), 64'h10001, n, wrong_r2);
+    run_load(5, BLOB_BAD_R2, status, cycles);
+    check(status == ST_KEY_INVALID, $sformatf("N divisible by 3, R2 + N/3: status %0d", status));
+    check_bank_zero(5, "N divisible by 3, R2 + N/3");
+  endtask
+
+  // ------------------------------------------------------------------
+  // private keys
+  typedef struct {
+    int bits;
+    wide_t n;
+    wide_t r2;
+    wide_t p;
+    wide_t q;
+    wide_t dp;
+    wide_t dq;
+    wide_t qinv;
+    wide_t r2p;
+    wide_t r2q;
+  } private_key_t;
+
+  localparam longint BLOB_PRIVATE = 64'h40000;
+  localparam longint BLOB_PRIVATE_BAD = 64'h48000;
+
+  function automatic int class_of(int bits);
+    return (bits + 32 * LANES - 1) / (32 * LANES);
+  endfunction
+
+  function automatic int channels_of(int bits);
+    return LANES * class_of(bits) + 1;
+  endfunction
+
+  function automatic wide_t wide_mul(wide_t a, wide_t b);
+    wide_t product = '0;
+    for (int w = WIDE / 32 - 1; w >= 0; w--) begin
+      product = product << 32;
+      if (b[w*32+:32] != 0) product = product + wide_mul_small(a, longint'(b[w*32+:32]));
+    end
+    return product;
+  endfunction
+
+  // binary extended Euclid, for an odd modulus
+  function automatic bit wide_inverse(wide_t a, wide_t m, output wide_t inverse);
+    wide_t u = mod_n(a, m);
+    wide_t v = m;
+    wide_t x1 = 1;
+    wide_t x2 = 0;
+    inverse = '0;
+    while (u != 1 && v != 1) begin
+      if (u == 0) return 1'b0;
+      while (!u[0]) begin
+        u  = u >> 1;
+        x1 = x1[0] ? (x1 + m) >> 1 : x1 >> 1;
+      end
+      while (!v[0]) begin
+        v  = v >> 1;
+        x2 = x2[0] ? (x2 + m) >> 1 : x2 >> 1;
+      end
+      if (u >= v) begin
+        u  = u - v;
+        x1 = (x1 >= x2) ? x1 - x2 : x1 + m - x2;
+      end else begin
+        v  = v - u;
+        x2 = (x2 >= x1) ? x2 - x1 : x2 + m - x1;
+      end
+    end
+    inverse = (u == 1) ? x1 : x2;
+    return 1'b1;
+  endfunction
+
+  function automatic wide_t class_m(int channels);
+    wide_t m = 1;
+    for (int i = 0; i < channels; i++) m = wide_mul_small(m, left_modulus(i));
+    return m;
+  endfunction
+
+  function automatic wide_t random_bits(int bits);
+    wide_t value = '0;
+    for (int w = 0; w < bits / 32; w++) value[w*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  // odd, exactly bits long, and invertible in every left channel of N's class
+  function automatic wide_t random_factor(int bits, int channels);
+    wide_t factor;
+    bit ok;
+    do begin
+      factor = random_bits(bits);
+      factor[bits-1] = 1'b1;
+      factor[0] = 1'b1;
+      ok = 1'b1;
+      for (int i = 0; i < channels; i++) begin
+        if (gcd(wide_mod(factor, left_modulus(i)), left_modulus(i)) != 1) ok = 1'b0;
+      end
+    end while (!ok);
+    return factor;
+  endfunction
+
+  // p and q need not be prime here, only odd and coprime
+  function automatic private_key_t make_private_key(int bits);
+    private_key_t key;
+    wide_t m = class_m(channels_of(bits));
+    wide_t m_half = class_m(channels_of(bits / 2));
+    wide_t q_mod_p;
+    wide_t inverse;
+    bit ok;
+    key.bits = bits;
+    do begin
+      key.p = random_factor(bits / 2, channels_of(bits));
+      key.q = random_factor(bits / 2, channels_of(bits));
+      q_mod_p = (key.q >= key.p) ? key.q - key.p : key.q;
+      ok = (key.p != key.q) && wide_inverse(q_mod_p, key.p, inverse);
+    end while (!ok);
+    key.qinv = inverse;
+    key.n = wide_mul(key.p, key.q);
+    key.r2 = mulmod_n(m, m, key.n);
+    key.r2p = mulmod_n(m_half, m_half, key.p);
+    key.r2q = mulmod_n(m_half, m_half, key.q);
+    key.dp = random_bits(bits / 2);
+    key.dq = random_bits(bits / 2);
+    return key;
+  endfunction
+
+  task automatic write_private_blob(longint address, private_key_t key);
+    int words = key.bits / 64;
+    int half = key.bits / 128;
+    wide_t fields[7];
+    fields = '{key.p, key.q, key.dp, key.dq, key.qinv, key.r2p, key.r2q};
+    memory[address] = public_header(key.bits, 1, 17);
+    memory[address+8] = 64'h10001;
+    for (int w = 0; w < words; w++) begin
+      memory[address+16+8*w] = key.n[w*64+:64];
+      memory[address+16+8*(words+w)] = key.r2[w*64+:64];
+    end
+    for (int f = 0; f < 7; f++) begin
+      for (int w = 0; w < half; w++) memory[address+16+8*(2*words+f*half+w)] = fields[f][w*64+:64];
+    end
+  endtask
+
+  // bank words and scalars checked so far, the rest must be zero
+  bit cram_checked  [LANES][int];
+  bit scalar_checked[int];
+  int private_bad;
+
+  function automatic void expect_word(int lane, int address, longint expected, longint m,
+                                      string what);
+    cram_checked[lane][address] = 1'b1;
+    if (!same_residue(cram_image[lane][address], expected, m)) begin
+      private_bad++;
+      if (private_bad < 8)
+        $display(
+            "  %s: lane %0d word %0d is %h, expected %h mod %h",
+            what,
+            lane,
+            address,
+            cram_image[lane][address],
+            expected,
+            m
+        );
+    end
+  endfunction
+
+  function automatic void expect_scalar(int bank, int index, bit [31:0] expected, string what);
+    scalar_checked[index] = 1'b1;
+    if (rs_word(RS_BANK_BASE + bank * BANK_SCALARS + index) != expected) begin
+      private_bad++;
+      $display("  scalar %s is %h, expected %h", what, rs_word(
+               RS_BANK_BASE + bank * BANK_SCALARS + index), expected);
+    end
+  endfunction
+
+  // C, B and R2 of one modulus in its class
+  function automatic void expect_group(int bank, int group_base, int height, wide_t modulus,
+                                       wide_t r2, int channels, string what);
+    for (int i = 0; i < channels; i++) begin
+      int l = i % LANES;
+      int address = CRAM_BANK + bank * BANK_WORDS + group_base + i / LANES;
+      longint m = left_modulus(i);
+      longint mp = right_modulus(i);
+      longint quotient_left = 1;
+      longint quotient_right = 1;
+      longint inverse = mod_inverse(wide_mod(modulus, m), m);
+      for (int j = 0; j < channels; j++) begin
+        if (j != i) begin
+          quotient_left  = mulmod(quotient_left, left_modulus(j) % m, m);
+          quotient_right = mulmod(quotient_right, right_modulus(j) % mp, mp);
+        end
+      end
+      expect_word(l, address + BK_C * height, mulmod(
+                  inverse, (m - mod_inverse(quotient_left, m)) % m, m), m, {what, " C"});
+      expect_word(l, address + BK_B * height, mulmod(
+                  wide_mod(modulus, mp), mod_inverse(quotient_right, mp), mp), mp, {what, " B"});
+      expect_word(l, address + BK_R2 * height, wide_mod(r2, m), m, {what, " R2 left"});
+      expect_word(l, address + (BK_R2 + 1) * height, wide_mod(r2, mp), mp, {what, " R2 right"});
+    end
+  endfunction
+
+  // A product result is value + j modulus for one small j, the same in every
+  // channel and in the scalar.
+  function automatic void expect_result(int bank, int address_base, int height, int scalar,
+                                        wide_t value, wide_t modulus, int channels, int j_max,
+                                        string what);
+    int found = -1;
+    wide_t exact;
+    for (int j = 0; j <= j_max && found < 0; j++) begin
+      exact = value + wide_mul_small(modulus, j);
+      if (same_residue(
+              cram_image[0][address_base], wide_mod(exact, left_modulus(0)), left_modulus(0)
+          ) && same_residue(
+              cram_image[1%LANES][address_base+1/LANES],
+              wide_mod(
+                  exact, left_modulus(1)
+              ),
+              left_modulus(
+                  1)
+          ))
+        found = j;
+    end
+    if (found < 0) begin
+      private_bad++;
+      $display("  %s: no multiple of the modulus matches", what);
+      found = 0;
+    end
+    exact = value + wide_mul_small(modulus, found);
+    for (int i = 0; i < channels; i++) begin
+      int address = address_base + i / LANES;
+      expect_word(i % LANES, address, wide_mod(exact, left_modulus(i)), left_modulus(i), {
+                  what, " left"});
+      expect_word(i % LANES, address + height, wide_mod(exact, right_modulus(i)), right_modulus(i),
+                  {what, " right"});
+    end
+    if (scalar >= 0) expect_scalar(bank, scalar, exact[31:0], what);
+  endfunction
+
+  task automatic check_private_bank(int bank, private_key_t key);
+    int channels = channels_of(key.bits);
+    int half_channels = channels_of(key.bits / 2);
+    int bank_base = CRAM_BANK + bank * BANK_WORDS;
+    int words = key.bits / 64;
+    int half = key.bits / 128;
+    int unexpected = 0;
+    wide_t t = wide_t'(1) << (key.bits / 2);
+    wide_t m_half = class_m(half_channels);
+    wide_t fields[7];
+    snap_cram();
+    private_bad = 0;
+    foreach (cram_checked[l]) cram_checked[l].delete();
+    scalar_checked.delete();
+
+    // group N
+    expect_group(bank, GROUP_N_BASE, ROWS, key.n, key.r2, channels, "N");
+    for (int i = 0; i < channels; i++) begin
+      longint m = left_modulus(i);
+      longint inverse = mod_inverse(wide_mod(key.n, m), m);
+      int address = bank_base + GROUP_N_BASE + i / LANES;
+      expect_word(i % LANES, address + BK_NINV * ROWS, inverse, m, "N^-1");
+      expect_word(i % LANES, address + BK_NNINV * ROWS, (m - inverse) % m, m, "-N^-1");
+    end
+    expect_result(bank, bank_base + GROUP_N_BASE + BK_QR2 * ROWS, ROWS, BS_QR2, mulmod_n(
+                  key.q, key.r2, key.n), key.n, channels, channels + 1, "QR2");
+    expect_scalar(bank, BS_N, key.n[31:0], "N");
+    expect_scalar(bank, BS_R2, key.r2[31:0], "R2");
+
+    // group p
+    expect_group(bank, GROUP_P_BASE, HALF_ROWS, key.p, key.r2p, half_channels, "p");
+    expect_result(bank, bank_base + GROUP_P_BASE + BK_X * HALF_ROWS, HALF_ROWS, BS_XP, mulmod_n(
+                  t, key.r2p, key.p), key.p, half_channels, half_channels + 1, "Xp");
+    expect_result(bank, bank_base + GROUP_P_BASE + BK_QINV * HALF_ROWS, HALF_ROWS, BS_QINV,
+                  key.qinv, key.p, half_channels, 0, "QINV");
+    expect_result(bank, bank_base + GROUP_P_BASE + BK_QNM * HALF_ROWS, HALF_ROWS, BS_QNM, mulmod_n(
+                  key.p - key.qinv, m_half, key.p), key.p, half_channels, half_channels + 1, "QNM");
+    expect_scalar(bank, BS_P, key.p[31:0], "p");
+    expect_scalar(bank, BS_R2P, key.r2p[31:0], "R2p");
+
+    // group q
+    expect_group(bank, GROUP_Q_BASE, HALF_ROWS, key.q, key.r2q, half_channels, "q");
+    expect_result(bank, bank_base + GROUP_Q_BASE + BK_X * HALF_ROWS, HALF_ROWS, BS_XQ, mulmod_n(
+                  t, key.r2q, key.q), key.q, half_channels, half_channels + 1, "Xq");
+    expect_scalar(bank, BS_Q, key.q[31:0], "q");
+    expect_scalar(bank, BS_R2Q, key.r2q[31:0], "R2q");
+
+    // nothing else in the bank
+    for (int l = 0; l < LANES; l++) begin
+      for (int w = bank_base; w < bank_base + BANK_WORDS; w++)
+      if (!cram_checked[l].exists(w) && cram_image[l][w] != 0) unexpected++;
+    end
+    for (int s = 0; s < BANK_SCALARS; s++)
+      if (!scalar_checked.exists(s) && rs_word(RS_BANK_BASE + bank * BANK_SCALARS + s) != 0)
+        unexpected++;
+    check(private_bad == 0, $sformatf(
+          "private bank %0d, %0d bits: %0d constants wrong", bank, key.bits, private_bad));
+    check(unexpected == 0, $sformatf(
+          "private bank %0d, %0d bits: %0d stray words", bank, key.bits, unexpected));
+
+    // key store
+    fields = '{key.p, key.q, key.dp, key.dq, key.qinv, key.r2p, key.r2q};
+    unexpected = 0;
+    for (int w = 0; w < words; w++) begin
+      if (ks_word(bank * KS_BANK_WORDS + KS_N + w) != key.n[w*64+:64]) unexpected++;
+      if (ks_word(bank * KS_BANK_WORDS + KS_R2 + w) != key.r2[w*64+:64]) unexpected++;
+    end
+    for (int f = 0; f < 7; f++) begin
+      for (int w = 0; w < half; w++)
+      if (ks_word(bank * KS_BANK_WORDS + KS_P + f * HALF_WORDS + w) != fields[f][w*64+:64])
+        unexpected++;
+    end
+    check(unexpected == 0, $sformatf("private bank %0d key store words wrong: %0d", bank, unexpected
+          ));
+  endtask
+
+  task automatic run_private_load(int bank, private_key_t key, longint address,
+                                  output bit [2:0] status, output int cycles,
+                                  input int abort_after = -1);
+    write_private_blob(address, key);
+    run_load(bank, address, status, cycles, abort_after);
+  endtask
+
+  // every field and bank check of a private key fails on its own
+  task automatic check_private_invalid(private_key_t good);
+    private_key_t key;
+    bit [2:0] status;
+    int cycles;
+    wide_t half_top = wide_t'(1) << (good.bits / 2 - 1);
+    for (int fault = 0; fault < 7; fault++) begin
+      string what;
+      key = good;
+      case (fault)
+        0: begin
+          bit coprime;
+          what = "p q != N";
+          do begin
+            key.n   = key.n + 2;
+            coprime = 1'b1;
+            for (int i = 0; i < channels_of(key.bits); i++) begin
+              if (gcd(wide_mod(key.n, left_modulus(i)), left_modulus(i)) != 1) coprime = 1'b0;
+            end
+          end while (!coprime);
+          key.r2 = mulmod_n(class_m(channels_of(key.bits)), class_m(channels_of(key.bits)), key.n);
+        end
+        1: begin
+          what  = "p even";
+          key.p = key.p - 1;
+        end
+        2: begin
+          what  = "p one bit short";
+          key.p = key.p - half_top;
+        end
+        3: begin
+          what = "qinv not the inverse";
+          key.qinv = (key.qinv + 1 < key.p) ? key.qinv + 1 : key.qinv - 1;
+        end
+        4: begin
+          what = "qinv >= p";
+          key.qinv = key.qinv + key.p;
+          if (key.qinv >= (wide_t'(1) << (key.bits / 2))) key.qinv = key.p;
+        end
+        5: begin
+          what = "R2p wrong";
+          key.r2p = (key.r2p + 1 < key.p) ? key.r2p + 1 : key.r2p - 1;
+        end
+        default: begin
+          what = "R2q >= q";
+          key.r2q = key.q;
+        end
+      endcase
+      run_private_load(5, key, BLOB_PRIVATE_BAD, status, cycles);
+      $display("KEY_LOAD private, %s: status %0d, %0d cycles", what, status, cycles);
+      check(status == ST_KEY_INVALID, $sformatf("private %s: status %0d", what, status));
+      check(!load_private, $sformatf("private %s: reported as a private key", what));
+      check_bank_zero(5, {"private ", what});
+    end
+  endtask
+
+  // groups p and q and the private kinds of group N are clear
+  task automatic check_private_clear(int bank, string what);
+    int bad = 0;
+    snap_cram();
+    for (int l = 0; l < LANES; l++) begin
+      for (int w = BK_NNINV * ROWS; w < BANK_WORDS; w++)
+      if (cram_image[l][CRAM_BANK+bank*BANK_WORDS+w] != 0) bad++;
+    end
+    for (int s = BS_R2 + 1; s < BANK_SCALARS; s++)
+      if (rs_word(RS_BANK_BASE + bank * BANK_SCALARS + s) != 0) bad++;
+    check(bad == 0, $sformatf("%s: %0d private words left in bank %0d", what, bad, bank));
+  endtask
+
+  task automatic private_tests();
+    private_key_t key;
+    private_key_t small_key;
+    bit [2:0] status;
+    int cycles;
+    int private_1024_cycles;
+
+    // good keys of every size
+    for (int size = 1024; size <= MAX_BITS; size *= 2) begin
+      key = make_private_key(size);
+      run_private_load(2, key, BLOB_PRIVATE, status, cycles);
+      $display("KEY_LOAD private %0d bits: status %0d, %0d cycles", size, status, cycles);
+      $display("MEASURE key_load_private_%0d_cycles=%0d", size, cycles);
+      check(status == ST_OK, $sformatf("private %0d-bit key status %0d", size, status));
+      check(load_private, $sformatf("private %0d-bit key not reported private", size));
+      check(load_words == size / 64 && load_class == class_of(size), "private words and class");
+      check_private_bank(2, key);
+      if (size == 1024) begin
+        small_key = key;
+        private_1024_cycles = cycles;
+      end
+      run_zero(2);
+      check_bank_zero(2, $sformatf("zeroize after private %0d-bit key", size));
+    end
+
+    // an abort while the slot is cleared reports no key type
+    run_private_load(6, small_key, BLOB_PRIVATE, status, cycles, -20);
+    check(status == ST_ABORTED && !load_private, $sformatf(
+          "private abort during clear: status %0d, private %0d", status, load_private));
+    check_bank_zero(6, "private abort during clear");
+
+    // beside products on every job slot
+    key = make_private_key(2048);
+    key_class = class_of(2048);
+    jobs_on = 1'b1;
+    repeat (50) @(negedge clk);
+    run_private_load(4, key, BLOB_PRIVATE, status, cycles);
+    jobs_on = 1'b0;
+    $display("MEASURE key_load_private_2048_beside_jobs_cycles=%0d", cycles);
+    $display("KEY_LOAD private 2048 bits beside jobs: status %0d, %0d cycles, %0d products",
+             status, cycles, jobs_done);
+    check(status == ST_OK, $sformatf("private load beside jobs status %0d", status));
+    check_private_bank(4, key);
+    repeat (500) @(negedge clk);
+
+    // faults, bus errors and aborts on a 1,024-bit key
+    check_private_invalid(small_key);
+    error_low  = BLOB_PRIVATE_BAD + 16 + 8 * (2 * 16 + 8 * 2 + 3);
+    error_high = error_low;
+    run_private_load(5, small_key, BLOB_PRIVATE_BAD, status, cycles);
+    error_low  = -1;
+    error_high = -1;
+    check(status == ST_BUS_ERROR, $sformatf("bus error in qinv: status %0d", status));
+    check_bank_zero(5, "bus error in qinv");
+    for (int point = 0; point < 7; point++) begin
+      int after = (point < 3) ? 40 + 40 * point : (point == 3) ? private_1024_cycles / 3 :
+          private_1024_cycles * (point + 1) / 9;
+      run_private_load(5, small_key, BLOB_PRIVATE, status, cycles, after);
+      check(status == ST_ABORTED, $sformatf("private abort after %0d: status %0d", after, status));
+      check_bank_zero(5, $sformatf("private abort after %0d", after));
+    end
+    run_private_load(5, small_key, BLOB_PRIVATE, status, cycles);
+    check(status == ST_OK, $sformatf("private reload after abort: status %0d", status));
+    check_private_bank(5, small_key);
+
+    // a public key replaces the private one in the same slot
+    key_bits = KEY_BITS;
+    key_words = KEY_WORDS;
+    key_class = class_of(KEY_BITS);
+    key_k = channels_of(KEY_BITS);
+    key_n = random_key_n();
+    key_r2 = r2_of(key_n);
+    write_blob(BLOB_GOOD, public_header(KEY_BITS, 0, 17), 64'h10001, key_n, key_r2);
+    run_load(5, BLOB_GOOD, status, cycles);
+    check(status == ST_OK && !load_private, $sformatf("public after private: status %0d", status));
+    check_bank_constants(5, key_n, key_r2);
+    check_private_clear(5, "public after private");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  endtask
+
+  // ------------------------------------------------------------------
   initial begin
     bit [2:0] status;
     int cycles;
@@ -1102,6 +1610,7 @@ module tb_sjp_keysetup;
     $display("MEASURE table_build_cycles=%0d", cycle - reset_end);
     check_tables();
     check(conversions == 0, "no conversion before ready");
+    if ($test$plusargs("private")) private_tests();
 
     // a good public key
     key_n  = random_key_n();
@@ -1140,6 +1649,7 @@ module tb_sjp_keysetup;
     $display("KEY_LOAD wrong R2: status %0d, %0d cycles", status, cycles);
     check(status == ST_KEY_INVALID, $sformatf("wrong R2 status %0d", status));
     check_bank_zero(5, "wrong R2");
+    check_r2_modulus_three();
 
     // field checks
     write_blob(BLOB_BAD_TYPE, public_header(KEY_BITS, 1, 17), 64'h10001, key_n, key_r2);
