@@ -25,9 +25,14 @@ keys/sjp_keysetup_fermat.v
 keys/sjp_keysetup_table.v
 keys/sjp_keysetup_fetch.v
 keys/sjp_keysetup_load_ops.v
+keys/sjp_keysetup_convert.v
+keys/sjp_keysetup_step_table.v
+keys/sjp_keysetup_steps.v
 keys/sjp_keysetup_load.v
 keys/sjp_keysetup.v
 exp/sjp_rr_arbiter.v
+exp/sjp_exp_bits.v
+exp/sjp_exp_products.v
 exp/sjp_exp_job.v
 exp/sjp_expctl.v
 ctx/sjp_ctx_queue.v

@@ -24,6 +24,7 @@ module sjp_ctxmgr_checker (
     job_valid,
     job_ready,
     job_bank,
+    job_private,
     job_src,
     job_words,
     job_class,
@@ -84,6 +85,7 @@ module sjp_ctxmgr_checker (
   input [CONTEXTS-1:0] job_valid;
   input [CONTEXTS-1:0] job_ready;
   input [BANK_W*CONTEXTS-1:0] job_bank;
+  input [CONTEXTS-1:0] job_private;
   input [32*CONTEXTS-1:0] job_src;
   input [7*CONTEXTS-1:0] job_words;
   input [4*CONTEXTS-1:0] job_class;
@@ -204,6 +206,7 @@ module sjp_ctxmgr_checker (
       ) |-> $stable(
           {
             job_bank[g*BANK_W+:BANK_W],
+            job_private[g],
             job_words[g*7+:7],
             job_class[g*4+:4],
             job_ebits[g*7+:7],
@@ -472,6 +475,8 @@ module sjp_ctxmgr_checker (
   cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_KEY_INVALID);
   c_status_input_range :
   cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_INPUT_RANGE);
+  c_status_verify_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_VERIFY_FAIL);
   c_status_bus_error :
   cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_BUS_ERROR);
   c_status_bad_command :
@@ -589,6 +594,7 @@ bind sjp_ctxmgr sjp_ctxmgr_checker #(
     .job_valid(job_valid),
     .job_ready(job_ready),
     .job_bank(job_bank),
+    .job_private(job_private),
     .job_src(job_src),
     .job_words(job_words),
     .job_class(job_class),

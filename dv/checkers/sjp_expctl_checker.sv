@@ -3,6 +3,9 @@ module sjp_expctl_checker (
     clk,
     rst_n,
     job_valid,
+    job_op,
+    job_bank,
+    job_private,
     job_ready,
     job_done,
     job_status,
@@ -11,12 +14,16 @@ module sjp_expctl_checker (
     prod_desc,
     prod_ready,
     prod_done,
+    prod_fail,
     fc_req_valid,
+    fc_req_src_ks,
     fc_req_src,
     fc_req_words,
     fc_req_class,
     fc_req_vec,
+    fc_req_cmp,
     fc_req_cmp_addr,
+    fc_req_clear,
     fc_req_ready,
     fc_done,
     rc_req_valid,
@@ -25,18 +32,30 @@ module sjp_expctl_checker (
     rc_req_words,
     rc_req_n_addr,
     rc_req_dst,
+    rc_req_sink_ks,
+    rc_req_exact,
     rc_req_ready,
     rc_done,
     rc_abort,
+    ks_req_valid,
+    ks_req_addr,
+    ks_req_ready,
+    ks_rsp_valid,
     fc_busy,
     fc_owner,
     rc_busy,
     rc_owner,
-    exp_abort,
+    exp_rc_stop,
     exp_fc_request,
     exp_fc_grant,
     exp_rc_request,
-    exp_rc_grant
+    exp_rc_grant,
+    exp_ks_request,
+    exp_ks_addr,
+    exp_ks_grant,
+    exp_ks_rsp_valid,
+    ks_owner_valid,
+    ks_owner_ready
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -50,6 +69,9 @@ module sjp_expctl_checker (
   input clk;
   input rst_n;
   input [CONTEXTS-1:0] job_valid;
+  input [4*CONTEXTS-1:0] job_op;
+  input [BANK_W*CONTEXTS-1:0] job_bank;
+  input [CONTEXTS-1:0] job_private;
   input [CONTEXTS-1:0] job_ready;
   input [CONTEXTS-1:0] job_done;
   input [3*CONTEXTS-1:0] job_status;
@@ -58,12 +80,16 @@ module sjp_expctl_checker (
   input [PRG_W*CONTEXTS-1:0] prod_desc;
   input [CONTEXTS-1:0] prod_ready;
   input [CONTEXTS-1:0] prod_done;
+  input [CONTEXTS-1:0] prod_fail;
   input fc_req_valid;
+  input fc_req_src_ks;
   input [ADDR_W-1:0] fc_req_src;
   input [WORDS_W-1:0] fc_req_words;
   input [CLASS_W-1:0] fc_req_class;
   input [VEC_W-1:0] fc_req_vec;
+  input fc_req_cmp;
   input [KS_ADDR_W-1:0] fc_req_cmp_addr;
+  input fc_req_clear;
   input fc_req_ready;
   input fc_done;
   input rc_req_valid;
@@ -72,18 +98,30 @@ module sjp_expctl_checker (
   input [WORDS_W-1:0] rc_req_words;
   input [KS_ADDR_W-1:0] rc_req_n_addr;
   input [ADDR_W-1:0] rc_req_dst;
+  input rc_req_sink_ks;
+  input rc_req_exact;
   input rc_req_ready;
   input rc_done;
   input rc_abort;
+  input ks_req_valid;
+  input [KS_ADDR_W-1:0] ks_req_addr;
+  input ks_req_ready;
+  input ks_rsp_valid;
   input fc_busy;
   input [CTX_W-1:0] fc_owner;
   input rc_busy;
   input [CTX_W-1:0] rc_owner;
-  input [CONTEXTS-1:0] exp_abort;
+  input [CONTEXTS-1:0] exp_rc_stop;
   input [CONTEXTS-1:0] exp_fc_request;
   input [CONTEXTS-1:0] exp_fc_grant;
   input [CONTEXTS-1:0] exp_rc_request;
   input [CONTEXTS-1:0] exp_rc_grant;
+  input [CONTEXTS-1:0] exp_ks_request;
+  input [KS_ADDR_W*CONTEXTS-1:0] exp_ks_addr;
+  input [CONTEXTS-1:0] exp_ks_grant;
+  input [CONTEXTS-1:0] exp_ks_rsp_valid;
+  input ks_owner_valid;
+  input ks_owner_ready;
 
   // True when product b reads or writes a vector that product a writes,
   // or writes a vector that product a reads. Only the source and vector
@@ -113,7 +151,8 @@ module sjp_expctl_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       fc_req_valid && !fc_req_ready |=> fc_req_valid &&
       $stable(
-      {fc_req_src, fc_req_words, fc_req_class, fc_req_vec, fc_req_cmp_addr}
+      {fc_req_src_ks, fc_req_src, fc_req_words, fc_req_class, fc_req_vec, fc_req_cmp,
+       fc_req_cmp_addr, fc_req_clear}
   ))
   else $error("fc request dropped or changed before ready");
 
@@ -126,7 +165,8 @@ module sjp_expctl_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rc_req_valid && !rc_req_ready |=> rc_req_valid &&
       $stable(
-      {rc_req_vec, rc_req_class, rc_req_words, rc_req_n_addr, rc_req_dst}
+      {rc_req_vec, rc_req_class, rc_req_words, rc_req_n_addr, rc_req_dst, rc_req_sink_ks,
+       rc_req_exact}
   ))
   else $error("rc request dropped or changed before ready");
 
@@ -139,10 +179,69 @@ module sjp_expctl_checker (
   assert property (@(posedge clk) disable iff (!rst_n) rc_abort |-> rc_busy)
   else $error("rc_abort without a conversion");
 
-  wire rc_owner_aborted = rc_busy && !rc_done && exp_abort[rc_owner];
+  wire rc_owner_aborted = rc_busy && !rc_done && exp_rc_stop[rc_owner];
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(rc_owner_aborted) |-> rc_abort)
   else $error("reverse conversion of an aborted job not stopped");
+
+  // the scratch stage of a private job is never cut short
+  assert property (@(posedge clk) disable iff (!rst_n) rc_abort |-> !rc_req_sink_ks)
+  else $error("rc_abort on a conversion into the key store");
+
+  // conversions through the key store touch only the owner's scratch area
+  function automatic logic in_scratch(input logic [ADDR_W-1:0] address, input int owner,
+                                      input int words);
+    int base;
+    base = KS_SCRATCH_BASE + owner * KS_SCRATCH_WORDS;
+    return address >= base && address + words <= base + KS_SCRATCH_WORDS;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_req_valid && fc_req_src_ks |-> fc_req_clear && !fc_req_cmp &&
+      in_scratch(
+      fc_req_src, int'(fc_owner), int'(fc_req_words)
+  ))
+  else $error("forward conversion from the key store outside the owner's scratch area");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fc_req_valid && fc_req_clear |-> fc_req_src_ks)
+  else $error("clear on read of a memory operand");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rc_req_valid && rc_req_sink_ks |->
+      in_scratch(
+      rc_req_dst, int'(rc_owner), int'(rc_req_words)
+  ))
+  else $error("reverse conversion into the key store outside the owner's scratch area");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rc_req_valid && rc_req_exact |-> rc_req_sink_ks)
+  else $error("exact reverse conversion into memory");
+
+  // key store reads: the request holds, every response has an owner, and the
+  // owner queue never fills
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ks_req_valid && !ks_req_ready |=> ks_req_valid && $stable(
+      ks_req_addr
+  ))
+  else $error("key store read dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ks_rsp_valid |-> ks_owner_valid)
+  else $error("key store response without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ks_req_valid && ks_req_ready |-> ks_owner_ready)
+  else $error("key store owner queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      exp_ks_grant
+  ) && (exp_ks_grant & ~exp_ks_request) == '0)
+  else $error("key store grant not one-hot among requests");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(exp_ks_rsp_valid))
+  else $error("key store response routed to two engines");
+
+  // a verify result comes with a product's done
+  assert property (@(posedge clk) disable iff (!rst_n) (prod_fail & ~prod_done) == '0)
+  else $error("prod_fail without prod_done");
 
   // one grant at a time, only to a requester
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -166,7 +265,15 @@ module sjp_expctl_checker (
       logic [PRG_W-1:0] recent[JOB_SLOTS];
       logic [PRG_W-1:0] last_seen;
       logic reads_every_live;
+      logic private_job;
+      logic took;
+      logic private_key;
+      logic [BANK_W-1:0] bank;
+      int sink_conversions;
+      int clear_conversions;
       wire [PRG_W-1:0] desc = prod_desc[PRG_W*c+:PRG_W];
+      wire take = job_valid[c] && job_ready[c];
+      wire [2:0] status = job_status[3*c+:3];
       wire handshake = prod_valid[c] && prod_ready[c];
       wire [31:0] live = outstanding - int'(prod_done[c]);
       wire new_request = prod_valid[c] && !hold;
@@ -188,8 +295,29 @@ module sjp_expctl_checker (
           outstanding <= 0;
           for (int i = 0; i < JOB_SLOTS; i++) recent[i] <= '0;
           last_seen <= '0;
+          private_job <= 1'b0;
+          took <= 1'b0;
+          private_key <= 1'b0;
+          bank <= '0;
+          sink_conversions <= 0;
+          clear_conversions <= 0;
         end else begin
           last_seen <= desc;
+          took <= take;
+          if (take) begin
+            private_job <= (job_op[4*c+:4] == OP_RSA_PRIVATE);
+            private_key <= job_private[c];
+            bank <= job_bank[BANK_W*c+:BANK_W];
+          end
+          if (job_done[c]) begin
+            sink_conversions  <= 0;
+            clear_conversions <= 0;
+          end else begin
+            if (rc_req_valid && rc_req_ready && rc_owner == c && rc_req_sink_ks)
+              sink_conversions <= sink_conversions + 1;
+            if (fc_req_valid && fc_req_ready && fc_owner == c && fc_req_clear)
+              clear_conversions <= clear_conversions + 1;
+          end
           if (job_valid[c] && job_ready[c]) running <= 1'b1;
           else if (job_done[c]) running <= 1'b0;
           if (job_done[c]) abort_seen <= 1'b0;
@@ -214,8 +342,8 @@ module sjp_expctl_checker (
       else $error("context %0d: done without a job", c);
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          job_done[c] |-> job_status[3*c+:3] inside {ST_OK, ST_ABORTED, ST_INPUT_RANGE,
-                                                   ST_BUS_ERROR, ST_BAD_COMMAND})
+          job_done[c] |-> job_status[3*c+:3] inside {ST_OK, ST_ABORTED, ST_NO_KEY, ST_INPUT_RANGE,
+                                                   ST_VERIFY_FAIL, ST_BUS_ERROR, ST_BAD_COMMAND})
       else $error("context %0d: status %0d", c, job_status[3*c+:3]);
 
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -242,14 +370,58 @@ module sjp_expctl_checker (
       assert property (@(posedge clk) disable iff (!rst_n) outstanding <= JOB_SLOTS)
       else $error("context %0d: more than %0d products outstanding", c, JOB_SLOTS);
 
-      // A product accepted while others are live either reads the result of
-      // every one of them, and so waits for all of them whatever the bits,
-      // or it has a single live partner that it does not touch.
+      // A public ladder product accepted while others are live either reads
+      // the result of every one of them, and so waits for all of them
+      // whatever the bits, or it has a single live partner that it does not
+      // touch. The CRT ladders place their vectors so that no such rule is
+      // needed, and the testbench compares their timing across exponents.
       assert property (@(posedge clk) disable iff (!rst_n)
-          handshake && live != 0 |-> reads_every_live || (live == 1 && !depends(
+          handshake && live != 0 && !private_job |-> reads_every_live || (live == 1 && !depends(
           recent[0], desc
       )))
       else $error("context %0d: product offered while an earlier one it may depend on runs", c);
+
+      // private statuses, and NO_KEY without any work
+      assert property (@(posedge clk) disable iff (!rst_n)
+          job_done[c] && status == ST_NO_KEY |-> took && private_job && !private_key)
+      else $error("context %0d: NO_KEY for a job that may run", c);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          take && job_op[4*c+:4] == OP_RSA_PRIVATE && !job_private[c] |=> job_done[c] &&
+          status == ST_NO_KEY)
+      else $error("context %0d: private job on a public key not ended NO_KEY", c);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          job_done[c] && status == ST_VERIFY_FAIL |-> private_job)
+      else $error("context %0d: VERIFY_FAIL of a public job", c);
+
+      // Once a private job has written its scratch area, it ends only after
+      // both scratch conversions and both clearing reads.
+      assert property (@(posedge clk) disable iff (!rst_n)
+          job_done[c] |-> (sink_conversions == 0 && clear_conversions == 0) ||
+          (sink_conversions == 2 && clear_conversions == 2))
+      else
+        $error(
+            "context %0d: job ended with %0d scratch writes and %0d clearing reads",
+            c,
+            sink_conversions,
+            clear_conversions
+        );
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          job_done[c] && private_job && status inside {ST_OK, ST_VERIFY_FAIL} |->
+          sink_conversions == 2)
+      else $error("context %0d: private result without the scratch stage", c);
+
+      // dp and dq reads stay in the pinned bank and belong to a private job
+      assert property (@(posedge clk) disable iff (!rst_n) exp_ks_request[c] |-> running && private_job)
+      else $error("context %0d: key store read outside a private job", c);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          exp_ks_grant[c] |-> int'(exp_ks_addr[KS_ADDR_W*c+:KS_ADDR_W]) >=
+          int'(bank) * KS_BANK_WORDS + KS_DP && int'(exp_ks_addr[KS_ADDR_W*c+:KS_ADDR_W]) <
+          int'(bank) * KS_BANK_WORDS + KS_DQ + HALF_WORDS)
+      else $error("context %0d: key store read outside dp and dq of its bank", c);
 
       assert property (@(posedge clk) disable iff (!rst_n)
           prod_valid[c] |-> int'(desc[PRG_X+:VEC_W]) / CTX_VECS == c &&
@@ -296,6 +468,9 @@ bind sjp_expctl sjp_expctl_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .job_valid(job_valid),
+    .job_op(job_op),
+    .job_bank(job_bank),
+    .job_private(job_private),
     .job_ready(job_ready),
     .job_done(job_done),
     .job_status(job_status),
@@ -304,12 +479,16 @@ bind sjp_expctl sjp_expctl_checker #(
     .prod_desc(prod_desc),
     .prod_ready(prod_ready),
     .prod_done(prod_done),
+    .prod_fail(prod_fail),
     .fc_req_valid(fc_req_valid),
+    .fc_req_src_ks(fc_req_src_ks),
     .fc_req_src(fc_req_src),
     .fc_req_words(fc_req_words),
     .fc_req_class(fc_req_class),
     .fc_req_vec(fc_req_vec),
+    .fc_req_cmp(fc_req_cmp),
     .fc_req_cmp_addr(fc_req_cmp_addr),
+    .fc_req_clear(fc_req_clear),
     .fc_req_ready(fc_req_ready),
     .fc_done(fc_done),
     .rc_req_valid(rc_req_valid),
@@ -318,16 +497,28 @@ bind sjp_expctl sjp_expctl_checker #(
     .rc_req_words(rc_req_words),
     .rc_req_n_addr(rc_req_n_addr),
     .rc_req_dst(rc_req_dst),
+    .rc_req_sink_ks(rc_req_sink_ks),
+    .rc_req_exact(rc_req_exact),
     .rc_req_ready(rc_req_ready),
     .rc_done(rc_done),
     .rc_abort(rc_abort),
+    .ks_req_valid(ks_req_valid),
+    .ks_req_addr(ks_req_addr),
+    .ks_req_ready(ks_req_ready),
+    .ks_rsp_valid(ks_rsp_valid),
     .fc_busy(fc_busy),
     .fc_owner(fc_owner),
     .rc_busy(rc_busy),
     .rc_owner(rc_owner),
-    .exp_abort(exp_abort),
+    .exp_rc_stop(exp_rc_stop),
     .exp_fc_request(exp_fc_request),
     .exp_fc_grant(exp_fc_grant),
     .exp_rc_request(exp_rc_request),
-    .exp_rc_grant(exp_rc_grant)
+    .exp_rc_grant(exp_rc_grant),
+    .exp_ks_request(exp_ks_request),
+    .exp_ks_addr(exp_ks_addr),
+    .exp_ks_grant(exp_ks_grant),
+    .exp_ks_rsp_valid(exp_ks_rsp_valid),
+    .ks_owner_valid(ks_owner_valid),
+    .ks_owner_ready(ks_owner_ready)
 );

@@ -22,6 +22,7 @@ module sjp_ctxmgr_formal (
     load_class,
     load_ebits,
     load_e,
+    load_private,
     zero_ready,
     zero_done,
     job_ready,
@@ -83,6 +84,7 @@ module sjp_ctxmgr_formal (
   input [CLASS_W-1:0] load_class;
   input [6:0] load_ebits;
   input [63:0] load_e;
+  input load_private;
   input zero_ready;
   input zero_done;
   input [CONTEXTS-1:0] job_ready;
@@ -139,6 +141,7 @@ module sjp_ctxmgr_formal (
   wire [      4*CONTEXTS-1:0] job_op;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ BANK_W*CONTEXTS-1:0] job_bank;
+  wire [        CONTEXTS-1:0] job_private;
   // outputs the harness does not check
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ ADDR_W*CONTEXTS-1:0] job_src;
@@ -196,6 +199,7 @@ module sjp_ctxmgr_formal (
       .load_class(load_class),
       .load_ebits(load_ebits),
       .load_e(load_e),
+      .load_private(load_private),
       .load_abort(load_abort),
       .zero_valid(zero_valid),
       .zero_ready(zero_ready),
@@ -204,6 +208,7 @@ module sjp_ctxmgr_formal (
       .job_valid(job_valid),
       .job_op(job_op),
       .job_bank(job_bank),
+      .job_private(job_private),
       .job_src(job_src),
       .job_dst(job_dst),
       .job_words(job_words),
@@ -278,7 +283,7 @@ module sjp_ctxmgr_formal (
   reg [JOB_SLOTS-1:0] job_prg_ready_q;
 
   // Pins seen at the job port: set when job_valid rises, cleared by job_done
-  localparam KEY_W = WORDS_W + CLASS_W + 7 + 64;
+  localparam KEY_W = WORDS_W + CLASS_W + 7 + 64 + 1;
   reg [CONTEXTS-1:0] pin_valid;
   reg [BANK_W*CONTEXTS-1:0] pin_bank;
   reg [KEY_W*CONTEXTS-1:0] pin_key;
@@ -477,7 +482,8 @@ module sjp_ctxmgr_formal (
             job_words[c*WORDS_W+:WORDS_W],
             job_class[c*CLASS_W+:CLASS_W],
             job_ebits[c*7+:7],
-            job_e[c*64+:64]
+            job_e[c*64+:64],
+            job_private[c]
           };
         end else if (job_done[c]) begin
           pin_valid[c] <= 1'b0;
@@ -608,7 +614,8 @@ module sjp_ctxmgr_formal (
               bank_state, bank_now
           ) == BANK_RETIRED);
           assert ({job_words[c*WORDS_W+:WORDS_W], job_class[c*CLASS_W+:CLASS_W],
-                   job_ebits[c*7+:7], job_e[c*64+:64]} == pin_key[c*KEY_W+:KEY_W]);
+                   job_ebits[c*7+:7], job_e[c*64+:64], job_private[c]} ==
+                  pin_key[c*KEY_W+:KEY_W]);
         end
 
         if (past_valid) begin

@@ -37,6 +37,7 @@ module sjp_ctxmgr (
     load_class,
     load_ebits,
     load_e,
+    load_private,
     load_abort,
     zero_valid,
     zero_ready,
@@ -45,6 +46,7 @@ module sjp_ctxmgr (
     job_valid,
     job_op,
     job_bank,
+    job_private,
     job_src,
     job_dst,
     job_words,
@@ -116,6 +118,7 @@ module sjp_ctxmgr (
   input [CLASS_W-1:0] load_class;
   input [6:0] load_ebits;
   input [63:0] load_e;
+  input load_private;
   output reg load_abort;
 
   // zeroization of retired banks
@@ -128,6 +131,7 @@ module sjp_ctxmgr (
   output reg [CONTEXTS-1:0] job_valid;
   output reg [4*CONTEXTS-1:0] job_op;
   output reg [BANK_W*CONTEXTS-1:0] job_bank;
+  output [CONTEXTS-1:0] job_private;
   output reg [ADDR_W*CONTEXTS-1:0] job_src;
   output reg [ADDR_W*CONTEXTS-1:0] job_dst;
   output [WORDS_W*CONTEXTS-1:0] job_words;
@@ -222,6 +226,7 @@ module sjp_ctxmgr (
   reg [CLASS_W*BANKS-1:0] bank_class;
   reg [7*BANKS-1:0] bank_ebits;
   reg [64*BANKS-1:0] bank_e;
+  reg [BANKS-1:0] bank_private;
 
   // Key setup state
   reg load_busy;
@@ -412,6 +417,7 @@ module sjp_ctxmgr (
   reg [   CLASS_W*BANKS-1:0] bank_class_next;
   reg [         7*BANKS-1:0] bank_ebits_next;
   reg [        64*BANKS-1:0] bank_e_next;
+  reg [           BANKS-1:0] bank_private_next;
 
   // Next state of commands and banks
   always @(*) begin
@@ -442,6 +448,7 @@ module sjp_ctxmgr (
     bank_class_next = bank_class;
     bank_ebits_next = bank_ebits;
     bank_e_next = bank_e;
+    bank_private_next = bank_private;
 
     // new entries
     if (push_fire) begin
@@ -494,6 +501,7 @@ module sjp_ctxmgr (
         bank_class_next[load_bank*CLASS_W+:CLASS_W] = load_class;
         bank_ebits_next[load_bank*7+:7] = load_ebits;
         bank_e_next[load_bank*64+:64] = load_e;
+        bank_private_next[load_bank] = load_private;
       end else begin
         slot_state_next[load_bank*3+:3] = BANK_EMPTY;
       end
@@ -536,7 +544,8 @@ module sjp_ctxmgr (
 
       // job issue
       if (job_fire[next_i]) begin
-        if (entry_op[next_i*4+:4] != OP_RSA_PUBLIC) begin
+        if (entry_op[next_i*4+:4] != OP_RSA_PUBLIC &&
+            entry_op[next_i*4+:4] != OP_RSA_PRIVATE) begin
           entry_phase_next[next_i*2+:2]  = PHASE_DONE;
           entry_status_next[next_i*3+:3] = ST_BAD_COMMAND;
         end else if (!active_found[entry_context[next_i]]) begin
@@ -616,6 +625,7 @@ module sjp_ctxmgr (
       bank_class     <= {CLASS_W * BANKS{1'b0}};
       bank_ebits     <= {7 * BANKS{1'b0}};
       bank_e         <= {64 * BANKS{1'b0}};
+      bank_private   <= {BANKS{1'b0}};
     end else begin
       entry_phase <= entry_phase_next;
       entry_status <= entry_status_next;
@@ -644,6 +654,7 @@ module sjp_ctxmgr (
       bank_class <= bank_class_next;
       bank_ebits <= bank_ebits_next;
       bank_e <= bank_e_next;
+      bank_private <= bank_private_next;
     end
   end
 
@@ -673,6 +684,7 @@ module sjp_ctxmgr (
       assign job_class[g*CLASS_W+:CLASS_W] = pinned_slot ? class_slot1 : class_slot0;
       assign job_ebits[g*7+:7] = pinned_slot ? bank_ebits[(2*g+1)*7+:7] : bank_ebits[(2*g)*7+:7];
       assign job_e[g*64+:64] = pinned_slot ? bank_e[(2*g+1)*64+:64] : bank_e[(2*g)*64+:64];
+      assign job_private[g] = pinned_slot ? bank_private[2*g+1] : bank_private[2*g];
       assign bank_state[g*8+:8] = {
         shadow[g], slot_state[(2*g+1)*3+:3], 1'b0, slot_state[(2*g)*3+:3]
       };

@@ -1,17 +1,18 @@
-// One context's RSA_PUBLIC job: forward conversion, Montgomery ladder on the
-// shared lanes, exit from Montgomery form and reverse conversion. The ladder
-// runs a fixed sequence of products set only by the exponent length, and an
-// exponent bit only chooses which vector ids the two products of a step use.
-// The next step's first product is offered as soon as the current step's
-// products are accepted, and the sequencer holds it until its operands land.
-// An abort is taken at the next product boundary, after which we drain our
-// outstanding products and conversions and complete ABORTED.
+// One context's job engine. RSA_PUBLIC converts the input, runs a Montgomery
+// ladder whose product sequence depends only on the exponent length, and
+// reverse-converts the result. RSA_PRIVATE runs the two half-size ladders of
+// the CRT interleaved step by step, recombines through the context's key store
+// scratch area with Garner's formula, and writes the result only after the
+// verify ladder over e gives back the input. An abort is taken at the next
+// product boundary, except in the scratch stage, which always runs to its end
+// so that the scratch words are cleared.
 module sjp_exp_job (
     clk,
     rst_n,
     job_valid,
     job_op,
     job_bank,
+    job_private,
     job_src,
     job_dst,
     job_words,
@@ -22,27 +23,41 @@ module sjp_exp_job (
     job_done,
     job_status,
     job_abort,
-    exp_abort,
+    exp_rc_stop,
     prod_valid,
     prod_desc,
     prod_ready,
     prod_done,
+    prod_fail,
     exp_fc_request,
     exp_fc_grant,
     exp_fc_done,
     exp_fc_below,
     exp_fc_bus_error,
+    exp_fc_src,
+    exp_fc_src_ks,
+    exp_fc_words,
+    exp_fc_class,
+    exp_fc_vec,
+    exp_fc_cmp,
+    exp_fc_clear,
+    exp_n_addr,
     exp_rc_request,
     exp_rc_grant,
     exp_rc_done,
     exp_rc_bus_error,
-    exp_src,
-    exp_dst,
-    exp_words,
-    exp_class,
-    exp_n_addr,
-    exp_in_vec,
-    exp_out_vec
+    exp_rc_vec,
+    exp_rc_class,
+    exp_rc_words,
+    exp_rc_n_addr,
+    exp_rc_dst,
+    exp_rc_sink_ks,
+    exp_rc_exact,
+    exp_ks_request,
+    exp_ks_addr,
+    exp_ks_grant,
+    exp_ks_rsp_valid,
+    exp_ks_rsp_data
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -62,6 +77,7 @@ module sjp_exp_job (
   input job_valid;
   input [3:0] job_op;
   input [BANK_W-1:0] job_bank;
+  input job_private;
   input [ADDR_W-1:0] job_src;
   input [ADDR_W-1:0] job_dst;
   input [WORDS_W-1:0] job_words;
@@ -72,31 +88,49 @@ module sjp_exp_job (
   output reg job_done;
   output reg [2:0] job_status;
   input job_abort;
-  output exp_abort;
+  output exp_rc_stop;
 
   // products to the lane arbiter
-  output reg prod_valid;
-  output reg [PRG_W-1:0] prod_desc;
+  output prod_valid;
+  output [PRG_W-1:0] prod_desc;
   input prod_ready;
   input prod_done;
+  input prod_fail;
 
-  // converter front ends
+  // forward converter front end
   output exp_fc_request;
   input exp_fc_grant;
   input exp_fc_done;
   input exp_fc_below;
   input exp_fc_bus_error;
+  output reg [ADDR_W-1:0] exp_fc_src;
+  output exp_fc_src_ks;
+  output reg [WORDS_W-1:0] exp_fc_words;
+  output [CLASS_W-1:0] exp_fc_class;
+  output reg [VEC_W-1:0] exp_fc_vec;
+  output exp_fc_cmp;
+  output exp_fc_clear;
+  output [KS_ADDR_W-1:0] exp_n_addr;
+
+  // reverse converter front end
   output exp_rc_request;
   input exp_rc_grant;
   input exp_rc_done;
   input exp_rc_bus_error;
-  output [ADDR_W-1:0] exp_src;
-  output [ADDR_W-1:0] exp_dst;
-  output [WORDS_W-1:0] exp_words;
-  output [CLASS_W-1:0] exp_class;
-  output [KS_ADDR_W-1:0] exp_n_addr;
-  output [VEC_W-1:0] exp_in_vec;
-  output [VEC_W-1:0] exp_out_vec;
+  output reg [VEC_W-1:0] exp_rc_vec;
+  output [CLASS_W-1:0] exp_rc_class;
+  output reg [WORDS_W-1:0] exp_rc_words;
+  output reg [KS_ADDR_W-1:0] exp_rc_n_addr;
+  output reg [ADDR_W-1:0] exp_rc_dst;
+  output exp_rc_sink_ks;
+  output exp_rc_exact;
+
+  // key store reads of dp and dq
+  output exp_ks_request;
+  output [KS_ADDR_W-1:0] exp_ks_addr;
+  input exp_ks_grant;
+  input exp_ks_rsp_valid;
+  input [63:0] exp_ks_rsp_data;
 
   // job states
   localparam STATE_W = 3;
@@ -107,194 +141,230 @@ module sjp_exp_job (
   localparam [STATE_W-1:0] S_REVERSE_REQ = 3'd4;
   localparam [STATE_W-1:0] S_REVERSE_WAIT = 3'd5;
 
-  // product steps
-  localparam STEP_W = 2;
-  localparam [STEP_W-1:0] STEP_MAP = 2'd0;
-  localparam [STEP_W-1:0] STEP_SQUARE = 2'd1;
-  localparam [STEP_W-1:0] STEP_LADDER = 2'd2;
-  localparam [STEP_W-1:0] STEP_EXIT = 2'd3;
+  // forward conversions
+  localparam CONV_W = 3;
+  localparam [CONV_W-1:0] CONV_INPUT = 3'd0;
+  localparam [CONV_W-1:0] CONV_LOW = 3'd1;
+  localparam [CONV_W-1:0] CONV_HIGH = 3'd2;
+  localparam [CONV_W-1:0] CONV_H = 3'd3;
+  localparam [CONV_W-1:0] CONV_A = 3'd4;
 
-  // products accepted in the current step, and products not yet done
-  localparam ISSUED_W = 2;
-  localparam OUTSTANDING_W = $clog2(JOB_SLOTS + 1);
+  // reverse conversions
+  localparam REV_W = 2;
+  localparam [REV_W-1:0] REV_RESULT = 2'd0;
+  localparam [REV_W-1:0] REV_A = 2'd1;
+  localparam [REV_W-1:0] REV_H = 2'd2;
 
-  // vectors of this context
+  // converted vectors, as the products module places them
   localparam [VEC_W-1:0] VEC_BASE = CONTEXT * CTX_VECS;
   localparam [VEC_W-1:0] VEC_INPUT = VEC_BASE;
-  localparam [VEC_W-1:0] VEC_R0_EVEN = VEC_BASE + 1;
-  localparam [VEC_W-1:0] VEC_R1_EVEN = VEC_BASE + 2;
-  localparam [VEC_W-1:0] VEC_R0_ODD = VEC_BASE + 3;
-  localparam [VEC_W-1:0] VEC_R1_ODD = VEC_BASE + 4;
   localparam [VEC_W-1:0] VEC_OUTPUT = VEC_BASE + 5;
+  localparam [VEC_W-1:0] VEC_RESULT = VEC_BASE + 6;
+  localparam [VEC_W-1:0] VEC_H = VEC_BASE + 7;
+  localparam [VEC_W-1:0] VEC_A = VEC_BASE + 8;
+  localparam [VEC_W-1:0] VEC_X1 = VEC_BASE + 9;
+  localparam [VEC_W-1:0] VEC_X2 = VEC_BASE + 10;
 
+  // key store
   localparam [KS_ADDR_W-1:0] KS_BANK_STRIDE = KS_BANK_WORDS[KS_ADDR_W-1:0];
   localparam [KS_ADDR_W-1:0] KS_N_OFFSET = KS_N[KS_ADDR_W-1:0];
+  localparam SCRATCH_H_WORD = KS_SCRATCH_BASE + CONTEXT * KS_SCRATCH_WORDS + KS_SCRATCH_H;
+  localparam SCRATCH_A_WORD = KS_SCRATCH_BASE + CONTEXT * KS_SCRATCH_WORDS + KS_SCRATCH_A;
+  localparam [ADDR_W-1:0] SCRATCH_H = SCRATCH_H_WORD[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] SCRATCH_A = SCRATCH_A_WORD[ADDR_W-1:0];
+
+  // the primes' class rounds S/64 words up to whole rows of LANES
+  localparam LANE_BITS = $clog2(LANES);
+  localparam LANE_ROUND_WORDS = LANES - 1;
+  localparam [WORDS_W-1:0] LANE_ROUND = LANE_ROUND_WORDS[WORDS_W-1:0];
 
   reg [STATE_W-1:0] exp_state;
-  reg [STEP_W-1:0] exp_step;
-  reg exp_set;
-  reg [5:0] exp_steps_left;
-  reg [63:0] exp_bits;
-  reg [ISSUED_W-1:0] exp_issued;
-  reg [OUTSTANDING_W-1:0] exp_outstanding;
   reg exp_abort_seen;
+  reg exp_private;
+  reg [CONV_W-1:0] exp_conv;
+  reg [REV_W-1:0] exp_rev;
+  reg exp_scratch;
+  reg exp_error;
 
   reg [BANK_W-1:0] exp_bank;
   reg [ADDR_W-1:0] exp_src_r;
   reg [ADDR_W-1:0] exp_dst_r;
   reg [WORDS_W-1:0] exp_words_r;
   reg [CLASS_W-1:0] exp_class_r;
+  reg [CLASS_W-1:0] exp_prime_class;
   reg [KS_ADDR_W-1:0] exp_n_addr_r;
+  reg [KS_ADDR_W-1:0] exp_ks_base;
 
   // next-state values
   reg [STATE_W-1:0] state_next;
-  reg [STEP_W-1:0] step_next;
-  reg set_next;
-  reg [5:0] steps_left_next;
-  reg [63:0] bits_next;
-  reg [ISSUED_W-1:0] issued_next;
-  reg [OUTSTANDING_W-1:0] outstanding_next;
-  reg operands_known;
+  reg [CONV_W-1:0] conv_next;
+  reg [REV_W-1:0] rev_next;
+  reg scratch_next;
+  reg error_next;
+  reg start_public;
+  reg start_crt;
+  reg start_verify;
   reg finish;
   reg [2:0] finish_status;
-  reg valid_next;
 
   wire job_take = job_valid && job_ready;
-  wire product_handshake = prod_valid && prod_ready;
-  wire product_hold = prod_valid && !prod_ready;
+  wire [WORDS_W-1:0] half_words = {1'b0, exp_words_r[WORDS_W-1:1]};
+  // the class is small enough for its low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORDS_W-1:0] prime_rows = (job_words + LANE_ROUND) >> LANE_BITS;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire products_finished;
+  wire products_fail;
+  wire products_drained;
+  wire exp_abort;
 
   assign job_ready = (exp_state == S_IDLE);
   assign exp_abort = exp_abort_seen || (job_abort && (exp_state != S_IDLE));
+  assign exp_rc_stop = exp_abort && !exp_scratch;
 
-  assign exp_fc_request = (exp_state == S_CONVERT_REQ) && !exp_abort;
-  assign exp_rc_request = (exp_state == S_REVERSE_REQ) && !exp_abort;
+  // the scratch stage keeps its requests through an abort
+  assign exp_fc_request = (exp_state == S_CONVERT_REQ) && !exp_rc_stop;
+  assign exp_rc_request = (exp_state == S_REVERSE_REQ) && !exp_rc_stop;
 
-  assign exp_src = exp_src_r;
-  assign exp_dst = exp_dst_r;
-  assign exp_words = exp_words_r;
-  assign exp_class = exp_class_r;
+  // products
+  sjp_exp_products #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS),
+      .CONTEXT(CONTEXT)
+  ) u_products (
+      .clk(clk),
+      .rst_n(rst_n),
+      .prd_load(job_take),
+      .prd_e(job_e),
+      .prd_ebits(job_ebits),
+      .prd_start_public(start_public),
+      .prd_start_crt(start_crt),
+      .prd_start_verify(start_verify),
+      .prd_abort(exp_abort),
+      .prd_clear(finish),
+      .prd_class(exp_class_r),
+      .prd_prime_class(exp_prime_class),
+      .prd_bank(exp_bank),
+      .prd_words(exp_words_r),
+      .prd_ks_base(exp_ks_base),
+      .prd_finished(products_finished),
+      .prd_fail(products_fail),
+      .prd_drained(products_drained),
+      .prod_valid(prod_valid),
+      .prod_desc(prod_desc),
+      .prod_ready(prod_ready),
+      .prod_done(prod_done),
+      .prod_fail(prod_fail),
+      .ks_req_valid(exp_ks_request),
+      .ks_req_addr(exp_ks_addr),
+      .ks_req_grant(exp_ks_grant),
+      .ks_rsp_valid(exp_ks_rsp_valid),
+      .ks_rsp_data(exp_ks_rsp_data)
+  );
+
+  // forward conversion request
+  wire conv_scratch = (exp_conv == CONV_H) || (exp_conv == CONV_A);
+  wire conv_prime = (exp_conv == CONV_LOW) || (exp_conv == CONV_HIGH);
+
+  assign exp_fc_src_ks = conv_scratch;
+  assign exp_fc_cmp = (exp_conv == CONV_INPUT);
+  assign exp_fc_clear = conv_scratch;
+  assign exp_fc_class = conv_prime ? exp_prime_class : exp_class_r;
   assign exp_n_addr = exp_n_addr_r;
-  assign exp_in_vec = VEC_INPUT;
-  assign exp_out_vec = VEC_OUTPUT;
 
-  function [ISSUED_W-1:0] step_products;
-    input [STEP_W-1:0] step;
-    begin
-      step_products = (step == STEP_LADDER) ? 2'd2 : 2'd1;
-    end
-  endfunction
+  always @(*) begin
+    case (exp_conv)
+      CONV_LOW: begin
+        exp_fc_src   = exp_src_r;
+        exp_fc_words = half_words;
+        exp_fc_vec   = VEC_X1;
+      end
+      CONV_HIGH: begin
+        exp_fc_src   = exp_src_r + {{(ADDR_W - WORDS_W - 3) {1'b0}}, half_words, 3'b000};
+        exp_fc_words = half_words;
+        exp_fc_vec   = VEC_X2;
+      end
+      CONV_H: begin
+        exp_fc_src   = SCRATCH_H;
+        exp_fc_words = half_words;
+        exp_fc_vec   = VEC_H;
+      end
+      CONV_A: begin
+        exp_fc_src   = SCRATCH_A;
+        exp_fc_words = half_words + 1'b1;
+        exp_fc_vec   = VEC_A;
+      end
+      default: begin
+        exp_fc_src   = exp_src_r;
+        exp_fc_words = exp_words_r;
+        exp_fc_vec   = VEC_INPUT;
+      end
+    endcase
+  end
 
-  // The square and a ladder step's R0*R1 read every vector that the step
-  // before writes, so they wait behind all of its products whatever the
-  // bits. The ladder's second product and the exit read only one of them,
-  // and which one depends on the bits, so they are offered only once no
-  // product of an earlier step is left. That keeps the schedule independent
-  // of the exponent.
-  function reads_all;
-    input [STEP_W-1:0] step;
-    input index;
-    begin
-      reads_all = (step == STEP_SQUARE) || (step == STEP_LADDER && !index);
-    end
-  endfunction
+  // reverse conversion request: a_q exactly and h modulo p into the
+  // scratch area, or the result into memory
+  assign exp_rc_sink_ks = (exp_rev != REV_RESULT);
+  assign exp_rc_exact   = (exp_rev == REV_A);
+  assign exp_rc_class   = (exp_rev == REV_RESULT) ? exp_class_r : exp_prime_class;
 
-  // Product descriptor of one step. In a ladder step product 0 is R0*R1
-  // and product 1 the square, and the bit only swaps their vector ids.
-  function [PRG_W-1:0] product_desc;
-    input [STEP_W-1:0] step;
-    input index;
-    input set;
-    input bit_value;
-    input [CLASS_W-1:0] class_value;
-    input [BANK_W-1:0] bank_value;
-    reg [VEC_W-1:0] r0_now;
-    reg [VEC_W-1:0] r1_now;
-    reg [VEC_W-1:0] r0_then;
-    reg [VEC_W-1:0] r1_then;
-    reg [1:0] x_src;
-    reg [1:0] y_src;
-    reg [VEC_W-1:0] x_vec;
-    reg [VEC_W-1:0] y_vec;
-    reg [VEC_W-1:0] z_vec;
-    begin
-      r0_now  = set ? VEC_R0_ODD : VEC_R0_EVEN;
-      r1_now  = set ? VEC_R1_ODD : VEC_R1_EVEN;
-      r0_then = set ? VEC_R0_EVEN : VEC_R0_ODD;
-      r1_then = set ? VEC_R1_EVEN : VEC_R1_ODD;
-      x_src   = SRC_WRAM;
-      y_src   = SRC_WRAM;
-      case (step)
-        STEP_MAP: begin
-          y_src = SRC_BANK;
-          x_vec = VEC_INPUT;
-          y_vec = VEC_INPUT;
-          z_vec = r0_now;
-        end
-        STEP_SQUARE: begin
-          x_vec = r0_now;
-          y_vec = r0_now;
-          z_vec = r1_now;
-        end
-        STEP_LADDER: begin
-          if (!index) begin
-            x_vec = r0_now;
-            y_vec = r1_now;
-            z_vec = bit_value ? r0_then : r1_then;
-          end else begin
-            x_vec = bit_value ? r1_now : r0_now;
-            y_vec = x_vec;
-            z_vec = bit_value ? r1_then : r0_then;
-          end
-        end
-        default: begin
-          y_src = SRC_ONE;
-          x_vec = r0_now;
-          y_vec = r0_now;
-          z_vec = VEC_OUTPUT;
-        end
-      endcase
-      product_desc = {PRG_W{1'b0}};
-      product_desc[PRG_KIND+:2] = PRG_PRODUCT;
-      product_desc[PRG_CLASS+:CLASS_W] = class_value;
-      product_desc[PRG_BANK+:BANK_W] = bank_value;
-      product_desc[PRG_X_SRC+:2] = x_src;
-      product_desc[PRG_Y_SRC+:2] = y_src;
-      product_desc[PRG_Y_KIND+:KIND_W] = BK_R2[KIND_W-1:0];
-      product_desc[PRG_X+:VEC_W] = x_vec;
-      product_desc[PRG_Y+:VEC_W] = y_vec;
-      product_desc[PRG_Z+:VEC_W] = z_vec;
-    end
-  endfunction
+  always @(*) begin
+    case (exp_rev)
+      REV_A: begin
+        exp_rc_vec = VEC_X1;
+        exp_rc_words = half_words + 1'b1;
+        exp_rc_n_addr = exp_ks_base + KS_Q[KS_ADDR_W-1:0];
+        exp_rc_dst = SCRATCH_A;
+      end
+      REV_H: begin
+        exp_rc_vec = VEC_X2;
+        exp_rc_words = half_words;
+        exp_rc_n_addr = exp_ks_base + KS_P[KS_ADDR_W-1:0];
+        exp_rc_dst = SCRATCH_H;
+      end
+      default: begin
+        exp_rc_vec = exp_private ? VEC_RESULT : VEC_OUTPUT;
+        exp_rc_words = exp_words_r;
+        exp_rc_n_addr = exp_n_addr_r;
+        exp_rc_dst = exp_dst_r;
+      end
+    endcase
+  end
 
   // next state
   always @* begin
     state_next = exp_state;
-    step_next = exp_step;
-    set_next = exp_set;
-    steps_left_next = exp_steps_left;
-    bits_next = exp_bits;
-    issued_next = exp_issued + {{(ISSUED_W - 1) {1'b0}}, product_handshake};
-    outstanding_next = exp_outstanding + {{(OUTSTANDING_W - 1) {1'b0}}, product_handshake} -
-        {{(OUTSTANDING_W - 1) {1'b0}}, prod_done};
+    conv_next = exp_conv;
+    rev_next = exp_rev;
+    scratch_next = exp_scratch;
+    error_next = exp_error;
+    start_public = 1'b0;
+    start_crt = 1'b0;
+    start_verify = 1'b0;
     finish = 1'b0;
     finish_status = ST_OK;
 
     case (exp_state)
       S_IDLE: begin
         if (job_take) begin
-          if (job_op == OP_RSA_PUBLIC) begin
+          conv_next = CONV_INPUT;
+          rev_next = REV_RESULT;
+          scratch_next = 1'b0;
+          error_next = 1'b0;
+          if (job_op == OP_RSA_PUBLIC || (job_op == OP_RSA_PRIVATE && job_private)) begin
             state_next = S_CONVERT_REQ;
           end else begin
             finish = 1'b1;
-            finish_status = ST_BAD_COMMAND;
+            finish_status = (job_op == OP_RSA_PRIVATE) ? ST_NO_KEY : ST_BAD_COMMAND;
           end
         end
       end
 
-      // The request is withdrawn on an abort before it is granted, because
-      // no converter has seen it yet.
+      // A request is withdrawn on an abort before it is granted, because no
+      // converter has seen it yet.
       S_CONVERT_REQ: begin
-        if (exp_abort) begin
+        if (exp_rc_stop) begin
           finish = 1'b1;
           finish_status = ST_ABORTED;
         end else if (exp_fc_grant) begin
@@ -304,58 +374,69 @@ module sjp_exp_job (
 
       S_CONVERT_WAIT: begin
         if (exp_fc_done) begin
-          if (exp_abort) begin
+          if (exp_conv == CONV_H) begin
+            error_next = exp_error || exp_fc_bus_error;
+            conv_next  = CONV_A;
+            state_next = S_CONVERT_REQ;
+          end else if (exp_conv == CONV_A) begin
+            scratch_next = 1'b0;
+            if (exp_abort) begin
+              finish = 1'b1;
+              finish_status = ST_ABORTED;
+            end else if (exp_error || exp_fc_bus_error) begin
+              finish = 1'b1;
+              finish_status = ST_BUS_ERROR;
+            end else begin
+              state_next   = S_PRODUCT;
+              start_verify = 1'b1;
+            end
+          end else if (exp_abort) begin
             finish = 1'b1;
             finish_status = ST_ABORTED;
           end else if (exp_fc_bus_error) begin
             finish = 1'b1;
             finish_status = ST_BUS_ERROR;
-          end else if (!exp_fc_below) begin
+          end else if (exp_conv == CONV_INPUT && !exp_fc_below) begin
             finish = 1'b1;
             finish_status = ST_INPUT_RANGE;
+          end else if (!exp_private) begin
+            state_next   = S_PRODUCT;
+            start_public = 1'b1;
+          end else if (exp_conv != CONV_HIGH) begin
+            conv_next  = exp_conv + 1'b1;
+            state_next = S_CONVERT_REQ;
           end else begin
             state_next = S_PRODUCT;
-            step_next = STEP_MAP;
-            set_next = 1'b0;
-            issued_next = {ISSUED_W{1'b0}};
+            start_crt  = 1'b1;
           end
         end
       end
 
-      // A step ends when its last product is accepted. Only the reverse
-      // conversion and an abort wait for the products to be done.
+      // Once the CRT block is done the scratch stage starts, and from then
+      // on an abort waits for its four conversions.
       S_PRODUCT: begin
         if (exp_abort) begin
-          if (!product_hold && (outstanding_next == {OUTSTANDING_W{1'b0}})) begin
+          if (products_drained) begin
             finish = 1'b1;
             finish_status = ST_ABORTED;
           end
-        end else if (issued_next == step_products(exp_step)) begin
-          case (exp_step)
-            STEP_MAP: begin
-              step_next   = STEP_SQUARE;
-              issued_next = {ISSUED_W{1'b0}};
-            end
-            STEP_SQUARE: begin
-              step_next   = (exp_steps_left != 6'd0) ? STEP_LADDER : STEP_EXIT;
-              issued_next = {ISSUED_W{1'b0}};
-            end
-            STEP_LADDER: begin
-              set_next = !exp_set;
-              steps_left_next = exp_steps_left - 6'd1;
-              bits_next = {exp_bits[62:0], 1'b0};
-              step_next = (exp_steps_left != 6'd1) ? STEP_LADDER : STEP_EXIT;
-              issued_next = {ISSUED_W{1'b0}};
-            end
-            default: begin
-              if (outstanding_next == {OUTSTANDING_W{1'b0}}) state_next = S_REVERSE_REQ;
-            end
-          endcase
+        end else if (products_finished) begin
+          if (exp_conv == CONV_HIGH) begin
+            state_next = S_REVERSE_REQ;
+            rev_next = REV_A;
+            scratch_next = 1'b1;
+          end else if (exp_private && products_fail) begin
+            finish = 1'b1;
+            finish_status = ST_VERIFY_FAIL;
+          end else begin
+            state_next = S_REVERSE_REQ;
+            rev_next   = REV_RESULT;
+          end
         end
       end
 
       S_REVERSE_REQ: begin
-        if (exp_abort) begin
+        if (exp_rc_stop) begin
           finish = 1'b1;
           finish_status = ST_ABORTED;
         end else if (exp_rc_grant) begin
@@ -365,10 +446,20 @@ module sjp_exp_job (
 
       S_REVERSE_WAIT: begin
         if (exp_rc_done) begin
-          finish = 1'b1;
-          if (exp_abort) finish_status = ST_ABORTED;
-          else if (exp_rc_bus_error) finish_status = ST_BUS_ERROR;
-          else finish_status = ST_OK;
+          if (exp_rev == REV_A) begin
+            error_next = exp_error || exp_rc_bus_error;
+            rev_next   = REV_H;
+            state_next = S_REVERSE_REQ;
+          end else if (exp_rev == REV_H) begin
+            error_next = exp_error || exp_rc_bus_error;
+            conv_next  = CONV_H;
+            state_next = S_CONVERT_REQ;
+          end else begin
+            finish = 1'b1;
+            if (exp_abort) finish_status = ST_ABORTED;
+            else if (exp_rc_bus_error) finish_status = ST_BUS_ERROR;
+            else finish_status = ST_OK;
+          end
         end
       end
 
@@ -376,31 +467,30 @@ module sjp_exp_job (
     endcase
 
     if (finish) state_next = S_IDLE;
-
-    // A held request stays. Otherwise the next product is presented at once,
-    // unless it has to wait for the products of an earlier step.
-    operands_known = reads_all(step_next, issued_next[0]) ||
-        ({{(OUTSTANDING_W + 1 - ISSUED_W) {1'b0}}, issued_next} >= {1'b0, outstanding_next});
-    valid_next = product_hold || ((state_next == S_PRODUCT) && !exp_abort &&
-        (issued_next != step_products(step_next)) && operands_known);
   end
 
   // job registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exp_bank <= {BANK_W{1'b0}};
+      exp_private <= 1'b0;
       exp_src_r <= {ADDR_W{1'b0}};
       exp_dst_r <= {ADDR_W{1'b0}};
       exp_words_r <= {WORDS_W{1'b0}};
       exp_class_r <= {CLASS_W{1'b0}};
+      exp_prime_class <= {CLASS_W{1'b0}};
       exp_n_addr_r <= {KS_ADDR_W{1'b0}};
+      exp_ks_base <= {KS_ADDR_W{1'b0}};
     end else if (job_take) begin
       exp_bank <= job_bank;
+      exp_private <= (job_op == OP_RSA_PRIVATE);
       exp_src_r <= job_src;
       exp_dst_r <= job_dst;
       exp_words_r <= job_words;
       exp_class_r <= job_class;
+      exp_prime_class <= prime_rows[CLASS_W-1:0];
       exp_n_addr_r <= KS_BANK_STRIDE * {{(KS_ADDR_W - BANK_W) {1'b0}}, job_bank} + KS_N_OFFSET;
+      exp_ks_base <= KS_BANK_STRIDE * {{(KS_ADDR_W - BANK_W) {1'b0}}, job_bank};
     end
   end
 
@@ -408,44 +498,24 @@ module sjp_exp_job (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exp_state <= S_IDLE;
-      exp_step <= STEP_MAP;
-      exp_set <= 1'b0;
-      exp_steps_left <= 6'd0;
-      exp_bits <= 64'd0;
-      exp_issued <= {ISSUED_W{1'b0}};
-      exp_outstanding <= {OUTSTANDING_W{1'b0}};
       exp_abort_seen <= 1'b0;
+      exp_conv <= CONV_INPUT;
+      exp_rev <= REV_RESULT;
+      exp_scratch <= 1'b0;
+      exp_error <= 1'b0;
       job_done <= 1'b0;
       job_status <= ST_OK;
-      prod_valid <= 1'b0;
-      prod_desc <= {PRG_W{1'b0}};
     end else begin
       exp_state <= state_next;
-      exp_step <= step_next;
-      exp_set <= set_next;
-      exp_issued <= issued_next;
-      exp_outstanding <= outstanding_next;
+      exp_conv <= conv_next;
+      exp_rev <= rev_next;
+      exp_scratch <= scratch_next;
+      exp_error <= error_next;
       job_done <= finish;
       if (finish) job_status <= finish_status;
 
-      // The top exponent bit is always 1 and is taken by the first two
-      // products, so the ladder starts at bit ebits-2, held at the top.
-      if (job_take) begin
-        exp_steps_left <= (job_ebits == 7'd0) ? 6'd0 : job_ebits[5:0] - 6'd1;
-        exp_bits <= job_e << (7'd65 - job_ebits);
-      end else begin
-        exp_steps_left <= steps_left_next;
-        exp_bits <= bits_next;
-      end
-
       if (job_take) exp_abort_seen <= 1'b0;
       else if (exp_state != S_IDLE && job_abort) exp_abort_seen <= 1'b1;
-
-      prod_valid <= valid_next;
-      if (!product_hold) begin
-        prod_desc <=
-            product_desc(step_next, issued_next[0], set_next, bits_next[63], exp_class_r, exp_bank);
-      end
     end
   end
 

@@ -113,6 +113,7 @@ module sjp_top #(
   wire [         CLASS_W-1:0] ks_load_class;
   wire [                 6:0] ks_load_ebits;
   wire [                63:0] ks_load_e;
+  wire                        ks_load_private;
   wire                        ctx_load_abort;
   wire                        ctx_zero_valid;
   wire                        ks_zero_ready;
@@ -137,10 +138,8 @@ module sjp_top #(
   wire [  PRG_W*CONTEXTS-1:0] exp_prod_desc;
   wire [        CONTEXTS-1:0] ctx_prod_ready;
   wire [        CONTEXTS-1:0] ctx_prod_done;
-  // the verdict of a VERIFY program, for the private operation
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [        CONTEXTS-1:0] ctx_prod_fail;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        CONTEXTS-1:0] ctx_job_private;
 
   // sequencer slots
   wire [       JOB_SLOTS-1:0] ctx_prg_valid;
@@ -160,6 +159,9 @@ module sjp_top #(
   wire [            RS_W-1:0] ks_rs_addr;
   wire [                31:0] ks_rs_data;
   wire                        seq_ks_rs_ready;
+  // copies into bank scalars, not used until the sequencer's store takes them
+  wire                        ks_rs_copy;
+  wire [            RS_W-1:0] ks_rs_src;
 
   // sequencer to lane array
   wire                        seq_op_valid;
@@ -184,6 +186,7 @@ module sjp_top #(
   wire [          2*RS_W-1:0] fc_req_rs;
   wire [                 1:0] fc_req_cmp;
   wire [     2*KS_ADDR_W-1:0] fc_req_cmp_addr;
+  wire [                 1:0] fc_req_clear;
   wire [                 1:0] fc_req_ready;
   wire [                 1:0] fc_done;
   wire [                 1:0] fc_below;
@@ -204,6 +207,8 @@ module sjp_top #(
   wire [         WORDS_W-1:0] exp_rc_req_words;
   wire [       KS_ADDR_W-1:0] exp_rc_req_n_addr;
   wire [          ADDR_W-1:0] exp_rc_req_dst;
+  wire                        exp_rc_req_sink_ks;
+  wire                        exp_rc_req_exact;
   wire                        rc_req_ready;
   wire                        rc_done;
   wire                        rc_bus_error;
@@ -214,38 +219,43 @@ module sjp_top #(
   wire                        lane_rc_rd_data_valid;
   wire [        LANES*32-1:0] lane_rc_rd_data;
 
-  // key store clients: 0 key setup, 1 forward converter, 2 reverse converter
-  wire [                 2:0] kst_req_valid;
-  wire [                 2:0] kst_req_write;
-  wire [     3*KS_ADDR_W-1:0] kst_req_addr;
-  wire [            3*64-1:0] kst_req_wdata;
-  wire [                 2:0] kst_req_ready;
+  // key store clients: 0 key setup, 1 forward converter, 2 reverse converter,
+  // 3 exponentiation controller
+  wire [                 3:0] kst_req_valid;
+  wire [                 3:0] kst_req_write;
+  wire [     4*KS_ADDR_W-1:0] kst_req_addr;
+  wire [            4*64-1:0] kst_req_wdata;
+  wire [                 3:0] kst_req_ready;
   // key setup only writes the key store, so its response is left open
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                 2:0] kst_rsp_valid;
-  wire [            3*64-1:0] kst_rsp_data;
+  wire [                 3:0] kst_rsp_valid;
+  wire [            4*64-1:0] kst_rsp_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The controller only reads the key store.
+  assign kst_req_write[3] = 1'b0;
+  assign kst_req_wdata[192+:64] = 64'd0;
+
   // AXI master clients: read 0 forward converter, read 1 key setup, write reverse converter
-  wire [                 1:0] axm_rd_req_valid;
-  wire [                 1:0] axm_rd_req_ready;
-  wire [        2*ADDR_W-1:0] axm_rd_req_addr;
-  wire [   2*(WORDS_W+1)-1:0] axm_rd_req_words;
-  wire [                 1:0] axm_rd_data_valid;
-  wire [                 1:0] axm_rd_data_ready;
-  wire [                63:0] axm_rd_data;
-  wire                        axm_rd_data_last;
-  wire                        axm_rd_data_error;
-  wire                        rc_wr_req_valid;
-  wire                        axm_wr_req_ready;
-  wire [          ADDR_W-1:0] rc_wr_req_addr;
-  wire [           WORDS_W:0] rc_wr_req_words;
-  wire                        rc_wr_data_valid;
-  wire                        axm_wr_data_ready;
-  wire [                63:0] rc_wr_data;
-  wire                        rc_wr_data_strobe_off;
-  wire                        axm_wr_done;
-  wire                        axm_wr_error;
+  wire [              1:0] axm_rd_req_valid;
+  wire [              1:0] axm_rd_req_ready;
+  wire [     2*ADDR_W-1:0] axm_rd_req_addr;
+  wire [2*(WORDS_W+1)-1:0] axm_rd_req_words;
+  wire [              1:0] axm_rd_data_valid;
+  wire [              1:0] axm_rd_data_ready;
+  wire [             63:0] axm_rd_data;
+  wire                     axm_rd_data_last;
+  wire                     axm_rd_data_error;
+  wire                     rc_wr_req_valid;
+  wire                     axm_wr_req_ready;
+  wire [       ADDR_W-1:0] rc_wr_req_addr;
+  wire [        WORDS_W:0] rc_wr_req_words;
+  wire                     rc_wr_data_valid;
+  wire                     axm_wr_data_ready;
+  wire [             63:0] rc_wr_data;
+  wire                     rc_wr_data_strobe_off;
+  wire                     axm_wr_done;
+  wire                     axm_wr_error;
 
   // host port
   sjp_host #(
@@ -330,6 +340,7 @@ module sjp_top #(
       .load_class   (ks_load_class),
       .load_ebits   (ks_load_ebits),
       .load_e       (ks_load_e),
+      .load_private (ks_load_private),
       .load_abort   (ctx_load_abort),
       .zero_valid   (ctx_zero_valid),
       .zero_ready   (ks_zero_ready),
@@ -338,6 +349,7 @@ module sjp_top #(
       .job_valid    (ctx_job_valid),
       .job_op       (ctx_job_op),
       .job_bank     (ctx_job_bank),
+      .job_private  (ctx_job_private),
       .job_src      (ctx_job_src),
       .job_dst      (ctx_job_dst),
       .job_words    (ctx_job_words),
@@ -371,6 +383,7 @@ module sjp_top #(
       .job_valid      (ctx_job_valid),
       .job_op         (ctx_job_op),
       .job_bank       (ctx_job_bank),
+      .job_private    (ctx_job_private),
       .job_src        (ctx_job_src),
       .job_dst        (ctx_job_dst),
       .job_words      (ctx_job_words),
@@ -385,6 +398,7 @@ module sjp_top #(
       .prod_desc      (exp_prod_desc),
       .prod_ready     (ctx_prod_ready),
       .prod_done      (ctx_prod_done),
+      .prod_fail      (ctx_prod_fail),
       .fc_req_valid   (fc_req_valid[0]),
       .fc_req_src_ks  (fc_req_src_ks[0]),
       .fc_req_src     (fc_req_src[0+:ADDR_W]),
@@ -394,6 +408,7 @@ module sjp_top #(
       .fc_req_rs      (fc_req_rs[0+:RS_W]),
       .fc_req_cmp     (fc_req_cmp[0]),
       .fc_req_cmp_addr(fc_req_cmp_addr[0+:KS_ADDR_W]),
+      .fc_req_clear   (fc_req_clear[0]),
       .fc_req_ready   (fc_req_ready[0]),
       .fc_done        (fc_done[0]),
       .fc_below       (fc_below[0]),
@@ -404,10 +419,17 @@ module sjp_top #(
       .rc_req_words   (exp_rc_req_words),
       .rc_req_n_addr  (exp_rc_req_n_addr),
       .rc_req_dst     (exp_rc_req_dst),
+      .rc_req_sink_ks (exp_rc_req_sink_ks),
+      .rc_req_exact   (exp_rc_req_exact),
       .rc_req_ready   (rc_req_ready),
       .rc_done        (rc_done),
       .rc_bus_error   (rc_bus_error),
-      .rc_abort       (exp_rc_abort)
+      .rc_abort       (exp_rc_abort),
+      .ks_req_valid   (kst_req_valid[3]),
+      .ks_req_addr    (kst_req_addr[3*KS_ADDR_W+:KS_ADDR_W]),
+      .ks_req_ready   (kst_req_ready[3]),
+      .ks_rsp_valid   (kst_rsp_valid[3]),
+      .ks_rsp_data    (kst_rsp_data[192+:64])
   );
 
   // key setup and key store
@@ -430,6 +452,7 @@ module sjp_top #(
       .load_class     (ks_load_class),
       .load_ebits     (ks_load_ebits),
       .load_e         (ks_load_e),
+      .load_private   (ks_load_private),
       .load_abort     (ctx_load_abort),
       .zero_valid     (ctx_zero_valid),
       .zero_bank      (ctx_zero_bank),
@@ -446,6 +469,8 @@ module sjp_top #(
       .ks_rs_valid    (ks_rs_valid),
       .ks_rs_addr     (ks_rs_addr),
       .ks_rs_data     (ks_rs_data),
+      .ks_rs_copy     (ks_rs_copy),
+      .ks_rs_src      (ks_rs_src),
       .ks_rs_ready    (seq_ks_rs_ready),
       .check_fail     (lane_check_fail[SERVICE_SLOT]),
       .fc_req_valid   (fc_req_valid[1]),
@@ -493,7 +518,9 @@ module sjp_top #(
       .ks_rsp_data (kst_rsp_data)
   );
 
-  // forward converter
+  // forward converter, port 1 is key setup's and never clears its operand
+  assign fc_req_clear[1] = 1'b0;
+
   sjp_fwdconv #(
       .LANES   (LANES),
       .CONTEXTS(CONTEXTS),
@@ -510,6 +537,7 @@ module sjp_top #(
       .fc_req_rs       (fc_req_rs),
       .fc_req_cmp      (fc_req_cmp),
       .fc_req_cmp_addr (fc_req_cmp_addr),
+      .fc_req_clear    (fc_req_clear),
       .fc_req_ready    (fc_req_ready),
       .fc_done         (fc_done),
       .fc_below        (fc_below),
@@ -554,6 +582,8 @@ module sjp_top #(
       .rc_req_words         (exp_rc_req_words),
       .rc_req_n_addr        (exp_rc_req_n_addr),
       .rc_req_dst           (exp_rc_req_dst),
+      .rc_req_sink_ks       (exp_rc_req_sink_ks),
+      .rc_req_exact         (exp_rc_req_exact),
       .rc_req_ready         (rc_req_ready),
       .rc_done              (rc_done),
       .rc_bus_error         (rc_bus_error),
@@ -621,8 +651,8 @@ module sjp_top #(
       .ks_rs_valid     (ks_rs_valid),
       .ks_rs_addr      (ks_rs_addr),
       .ks_rs_data      (ks_rs_data),
-      .ks_rs_copy      (1'b0),
-      .ks_rs_src       ({RS_W{1'b0}}),
+      .ks_rs_copy      (ks_rs_copy),
+      .ks_rs_src       (ks_rs_src),
       .ks_rs_ready     (seq_ks_rs_ready)
   );
 

@@ -12,10 +12,12 @@ module tb_sjp_ctxmgr;
 
   localparam QUEUE_DEPTH = 16;
 
-  // outcome requested from the key setup stand-in, in the low bits of CMD_SRC
+  // outcome requested from the key setup stand-in, in the low bits of CMD_SRC,
+  // and above them the key type that it reports
   localparam [2:0] WANT_OK = 3'd0;
   localparam [2:0] WANT_INVALID = 3'd1;
   localparam [2:0] WANT_BUS_ERROR = 3'd2;
+  localparam PRIVATE_BIT = 3;
 
   bit clk = 0;
   bit rst_n = 0;
@@ -50,6 +52,7 @@ module tb_sjp_ctxmgr;
   logic [CLASS_W-1:0] load_class;
   logic [6:0] load_ebits;
   logic [63:0] load_e;
+  logic load_private;
   wire load_abort;
   wire zero_valid;
   logic zero_ready;
@@ -58,6 +61,7 @@ module tb_sjp_ctxmgr;
   wire [CONTEXTS-1:0] job_valid;
   wire [4*CONTEXTS-1:0] job_op;
   wire [BANK_W*CONTEXTS-1:0] job_bank;
+  wire [CONTEXTS-1:0] job_private;
   wire [32*CONTEXTS-1:0] job_src;
   wire [32*CONTEXTS-1:0] job_dst;
   wire [WORDS_W*CONTEXTS-1:0] job_words;
@@ -114,6 +118,7 @@ module tb_sjp_ctxmgr;
       .load_class(load_class),
       .load_ebits(load_ebits),
       .load_e(load_e),
+      .load_private(load_private),
       .load_abort(load_abort),
       .zero_valid(zero_valid),
       .zero_ready(zero_ready),
@@ -122,6 +127,7 @@ module tb_sjp_ctxmgr;
       .job_valid(job_valid),
       .job_op(job_op),
       .job_bank(job_bank),
+      .job_private(job_private),
       .job_src(job_src),
       .job_dst(job_dst),
       .job_words(job_words),
@@ -198,6 +204,7 @@ module tb_sjp_ctxmgr;
   logic [BANK_W-1:0] load_bank_of[int];
   bit check_abort_cleared = 0;
   int late_abort_hits = 0;
+  int private_jobs = 0;
 
   // Reference state per context, advanced at completion in push order
   logic [31:0] model_active[CONTEXTS];
@@ -326,7 +333,7 @@ module tb_sjp_ctxmgr;
           default: error($sformatf("commit %0d status %0d", p.serial, cpl_status));
         endcase
       end
-      OP_RSA_PUBLIC: begin
+      OP_RSA_PUBLIC, OP_RSA_PRIVATE: begin
         case (cpl_status)
           ST_OK: begin
             if (!job_key.exists(p.serial)) error($sformatf("job %0d OK but never ran", p.serial));
@@ -468,6 +475,7 @@ module tb_sjp_ctxmgr;
           load_class <= 4'd1;
           load_ebits <= 7'd17;
           load_e <= {32'd0, ks_addr};
+          load_private <= ks_addr[PRIVATE_BIT];
           load_finished[ks_serial] = cycle;
           if (ks_drain == 0) begin
             load_status <= ST_ABORTED;
@@ -634,6 +642,9 @@ module tb_sjp_ctxmgr;
           job_issued[serial] = cycle;
           job_key[serial] = exp_key[c];
           if (job_bank[c*BANK_W+1+:CTX_W] != c) error("job pinned another context's bank");
+          if (job_private[c] !== exp_key[c][PRIVATE_BIT])
+            error($sformatf("job %0d: private bit %b, key %h", serial, job_private[c], exp_key[c]));
+          if (job_private[c]) private_jobs++;
           if (bank_content[exp_bank[c]] != exp_key[c] || exp_key[c] == 0)
             error($sformatf(
                   "job %0d: bank %0d holds %h, job key %h",
@@ -699,8 +710,8 @@ module tb_sjp_ctxmgr;
     push(ctx, OP_RSA_PUBLIC, 8'(products - 1));
   endtask
 
-  task automatic load(int ctx, logic [2:0] want = WANT_OK);
-    push(ctx, OP_KEY_LOAD, {5'd0, want});
+  task automatic load(int ctx, logic [2:0] want = WANT_OK, bit private_key = 0);
+    push(ctx, OP_KEY_LOAD, {4'd0, private_key, want});
   endtask
 
   // Cycle watchdog. The longest wait, a 2,000-cycle load behind other
@@ -805,7 +816,8 @@ module tb_sjp_ctxmgr;
     if (bank_state[7] !== 1'b0) error("shadow pointer did not flip");
     check_test("load_commit_jobs", e);
 
-    // unknown opcodes and RSA_PRIVATE complete BAD_COMMAND in order
+    // unknown opcodes complete BAD_COMMAND in order; RSA_PRIVATE without a
+    // key completes NO_KEY
     e  = errors;
     s0 = serial_next;
     push(1, 4'd0);
@@ -815,7 +827,7 @@ module tb_sjp_ctxmgr;
     push(1, 4'd15);
     wait_idle();
     if (status_of[s0] != ST_BAD_COMMAND || status_of[s0+1] != ST_NO_KEY ||
-        status_of[s0+2] != ST_BAD_COMMAND || status_of[s0+3] != ST_BAD_COMMAND ||
+        status_of[s0+2] != ST_NO_KEY || status_of[s0+3] != ST_BAD_COMMAND ||
         status_of[s0+4] != ST_BAD_COMMAND)
       error("bad commands");
     check_test("bad_command_and_no_key", e);
@@ -832,6 +844,26 @@ module tb_sjp_ctxmgr;
       error("two loads: job did not use the second key");
     check_banks();
     check_test("two_loads_one_commit", e);
+
+    // the private bit of a key reaches the jobs on its bank, and a running
+    // job keeps its bank's bit across a commit
+    e = errors;
+    s0 = serial_next;
+    private_jobs = 0;
+    load(2, WANT_OK, 1);
+    push(2, OP_KEY_COMMIT);
+    job(2, 200);
+    load(2, WANT_OK, 0);
+    push(2, OP_KEY_COMMIT);
+    job(2);
+    load(2, WANT_OK, 1);
+    push(2, OP_KEY_COMMIT);
+    job(2);
+    wait_idle();
+    for (int k = 0; k < 9; k++) if (status_of[s0+k] != ST_OK) error("private bit sequence status");
+    if (private_jobs != 2) error($sformatf("%0d jobs saw a private key, expected 2", private_jobs));
+    check_banks();
+    check_test("private_bit", e);
 
     // failed loads leave the slot EMPTY and a commit then fails
     e  = errors;
@@ -1121,7 +1153,8 @@ module tb_sjp_ctxmgr;
       c = $urandom_range(CONTEXTS - 1);
       r = $urandom_range(99);
       if (r < 45) job(c, $urandom_range(6, 1));
-      else if (r < 62) load(c, ($urandom_range(9) == 0) ? WANT_INVALID : WANT_OK);
+      else if (r < 62)
+        load(c, ($urandom_range(9) == 0) ? WANT_INVALID : WANT_OK, $urandom_range(1));
       else if (r < 78) push(c, OP_KEY_COMMIT);
       else if (r < 80) push(c, 4'($urandom_range(15)));
       else if (r < 83) abort(c);

@@ -12,13 +12,16 @@ module tb_sjp_expctl;
   `include "sjp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // The model keeps every vector as one integer below N, so its width only
-  // bounds the test moduli and is independent of MAX_BITS.
-  localparam MODEL_W = 512;
+  // The model keeps every vector as one integer below its modulus, so its
+  // width only bounds the test moduli and is independent of MAX_BITS. Random
+  // public moduli stay within PUBLIC_W bits, and the private keys of the
+  // test vectors need up to 2,048.
+  localparam MODEL_W = 2048;
+  localparam PUBLIC_W = 512;
   typedef bit [MODEL_W-1:0] num_t;
   typedef bit [2*MODEL_W-1:0] wide_t;
 
-  localparam TIMEOUT = 1000000;
+  localparam TIMEOUT = 4000000;
 
   // abort plans
   typedef enum int {
@@ -27,17 +30,50 @@ module tb_sjp_expctl;
     ABORT_AT_PRODUCT,
     ABORT_AT_FC,
     ABORT_AT_RC,
-    ABORT_IN_FLIGHT
+    ABORT_IN_FLIGHT,
+    ABORT_AT_SINK,
+    ABORT_AT_CLEAR
   } abort_plan_t;
 
   // a product as granted: grant and start cycles relative to the job start
   typedef struct {
     int cycle;
     int start;
+    bit [1:0] kind;
+    bit [1:0] modulus;
     bit [1:0] x_src;
     bit [1:0] y_src;
+    bit [3:0] y_kind;
+    bit [3:0] y2_kind;
     bit square;
   } trace_t;
+
+  // one product of the specification's private sequence
+  typedef struct {
+    bit [1:0] kind;
+    bit [1:0] modulus;
+    bit [1:0] x_src;
+    bit [1:0] y_src;
+    bit [3:0] y_kind;
+    bit [3:0] y2_kind;
+    bit square;
+  } pattern_t;
+
+  // an RSA key of the test vectors
+  typedef struct {
+    int bits;
+    num_t n;
+    num_t d;
+    num_t p;
+    num_t q;
+    num_t dp;
+    num_t dq;
+    num_t qinv;
+    bit [63:0] e;
+    int ebits;
+    num_t em;
+    num_t sig;
+  } rsa_key_t;
 
   // one job
   class exp_job;
@@ -49,11 +85,14 @@ module tb_sjp_expctl;
     bit [ADDR_W-1:0] dst;
     bit [WORDS_W-1:0] words;
     bit [CLASS_W-1:0] class_value;
+    bit [CLASS_W-1:0] prime_class;
     int ebits;
     bit [63:0] e;
     num_t x;
     bit fc_error;
+    int fc_error_at;
     bit rc_error;
+    bit force_fail;
     abort_plan_t abort_plan;
     int abort_value;
 
@@ -75,19 +114,41 @@ module tb_sjp_expctl;
     bit result_written;
     num_t result;
     trace_t trace[$];
+    bit [PRG_W-1:0] descs[$];
     int most_in_flight;
     int early_grants;
     int in_flight_at_abort;
+    int conversions;
+    int reversals;
+    int fc_vec[5];
+    int rc_vec[3];
+    int fc_trace[$];
+    int rc_trace[$];
+    int ks_trace[$];
+    int ks_reads;
+    int sink_writes;
+    int clear_reads;
+    bit verify_seen;
+    bit verify_failed;
+    int verify_done_cycle;
   endclass
 
   // banks
   num_t bank_n[BANKS];
   num_t bank_r2[BANKS];
   int bank_rbits[BANKS];
+  bit bank_private[BANKS];
+  rsa_key_t bank_key[BANKS];
+  int bank_bits[BANKS];
+  int bank_prime_rbits[BANKS];
+  num_t bank_dp[BANKS];
+  num_t bank_dq[BANKS];
 
-  // vectors
+  // vectors and the key store
   num_t vec_value[NVEC];
   bit vec_valid[NVEC];
+  bit [63:0] ks_mem[int];
+  rsa_key_t keys[$];
 
   exp_job jobs[$];
   exp_job ctx_queue[CONTEXTS][$];
@@ -108,6 +169,8 @@ module tb_sjp_expctl;
   int prod_latency_min;
   int prod_latency_max;
   int ready_percent;
+  int ks_ready_percent;
+  bit latency_by_index;
 
   // ports
   logic clk;
@@ -115,6 +178,7 @@ module tb_sjp_expctl;
   logic [CONTEXTS-1:0] job_valid;
   logic [4*CONTEXTS-1:0] job_op;
   logic [BANK_W*CONTEXTS-1:0] job_bank;
+  logic [CONTEXTS-1:0] job_private;
   logic [ADDR_W*CONTEXTS-1:0] job_src;
   logic [ADDR_W*CONTEXTS-1:0] job_dst;
   logic [WORDS_W*CONTEXTS-1:0] job_words;
@@ -129,6 +193,7 @@ module tb_sjp_expctl;
   logic [PRG_W*CONTEXTS-1:0] prod_desc;
   logic [CONTEXTS-1:0] prod_ready;
   logic [CONTEXTS-1:0] prod_done;
+  logic [CONTEXTS-1:0] prod_fail;
   logic fc_req_valid;
   logic fc_req_src_ks;
   logic [ADDR_W-1:0] fc_req_src;
@@ -138,6 +203,7 @@ module tb_sjp_expctl;
   logic [RS_W-1:0] fc_req_rs;
   logic fc_req_cmp;
   logic [KS_ADDR_W-1:0] fc_req_cmp_addr;
+  logic fc_req_clear;
   logic fc_req_ready;
   logic fc_done;
   logic fc_below;
@@ -148,10 +214,17 @@ module tb_sjp_expctl;
   logic [WORDS_W-1:0] rc_req_words;
   logic [KS_ADDR_W-1:0] rc_req_n_addr;
   logic [ADDR_W-1:0] rc_req_dst;
+  logic rc_req_sink_ks;
+  logic rc_req_exact;
   logic rc_req_ready;
   logic rc_done;
   logic rc_bus_error;
   logic rc_abort;
+  logic ks_req_valid;
+  logic [KS_ADDR_W-1:0] ks_req_addr;
+  logic ks_req_ready;
+  logic ks_rsp_valid;
+  logic [63:0] ks_rsp_data;
 
   sjp_expctl #(
       .LANES(LANES),
@@ -163,6 +236,7 @@ module tb_sjp_expctl;
       .job_valid(job_valid),
       .job_op(job_op),
       .job_bank(job_bank),
+      .job_private(job_private),
       .job_src(job_src),
       .job_dst(job_dst),
       .job_words(job_words),
@@ -177,6 +251,7 @@ module tb_sjp_expctl;
       .prod_desc(prod_desc),
       .prod_ready(prod_ready),
       .prod_done(prod_done),
+      .prod_fail(prod_fail),
       .fc_req_valid(fc_req_valid),
       .fc_req_src_ks(fc_req_src_ks),
       .fc_req_src(fc_req_src),
@@ -186,6 +261,7 @@ module tb_sjp_expctl;
       .fc_req_rs(fc_req_rs),
       .fc_req_cmp(fc_req_cmp),
       .fc_req_cmp_addr(fc_req_cmp_addr),
+      .fc_req_clear(fc_req_clear),
       .fc_req_ready(fc_req_ready),
       .fc_done(fc_done),
       .fc_below(fc_below),
@@ -196,10 +272,17 @@ module tb_sjp_expctl;
       .rc_req_words(rc_req_words),
       .rc_req_n_addr(rc_req_n_addr),
       .rc_req_dst(rc_req_dst),
+      .rc_req_sink_ks(rc_req_sink_ks),
+      .rc_req_exact(rc_req_exact),
       .rc_req_ready(rc_req_ready),
       .rc_done(rc_done),
       .rc_bus_error(rc_bus_error),
-      .rc_abort(rc_abort)
+      .rc_abort(rc_abort),
+      .ks_req_valid(ks_req_valid),
+      .ks_req_addr(ks_req_addr),
+      .ks_req_ready(ks_req_ready),
+      .ks_rsp_valid(ks_rsp_valid),
+      .ks_rsp_data(ks_rsp_data)
   );
 
   initial clk = 1'b0;
@@ -221,27 +304,67 @@ module tb_sjp_expctl;
     return num_t'(r);
   endfunction
 
-  // x*y*R^-1 mod N with R = 2^rbits, one halving per bit
-  function automatic num_t montgomery(num_t x, num_t y, int bank);
+  function automatic num_t mul_mod(num_t x, num_t y, num_t n);
+    return mod_n(wide_t'(x) * wide_t'(y), n);
+  endfunction
+
+  // t*2^-r mod n for t below n, one halving per bit
+  function automatic num_t halve(num_t value, num_t n, int r);
     wide_t t;
-    wide_t n;
-    n = wide_t'(bank_n[bank]);
-    t = (wide_t'(x) * wide_t'(y)) % n;
-    for (int i = 0; i < bank_rbits[bank]; i++) begin
-      if (t[0]) t = (t + n) >> 1;
+    t = wide_t'(value);
+    for (int i = 0; i < r; i++) begin
+      if (t[0]) t = (t + wide_t'(n)) >> 1;
       else t = t >> 1;
     end
     return num_t'(t);
   endfunction
 
+  // x*y*R^-1 mod N of a public bank, with R = 2^rbits
+  function automatic num_t montgomery(num_t x, num_t y, int bank);
+    return halve(mul_mod(x, y, bank_n[bank]), bank_n[bank], bank_rbits[bank]);
+  endfunction
+
   function automatic num_t power(num_t x, bit [63:0] e, num_t n);
-    wide_t result;
-    result = wide_t'(1) % wide_t'(n);
+    num_t result;
+    result = mod_n(wide_t'(1), n);
     for (int i = 63; i >= 0; i--) begin
-      result = (result * result) % wide_t'(n);
-      if (e[i]) result = (result * wide_t'(x)) % wide_t'(n);
+      result = mul_mod(result, result, n);
+      if (e[i]) result = mul_mod(result, x, n);
     end
-    return num_t'(result);
+    return result;
+  endfunction
+
+  function automatic num_t power_big(num_t x, num_t e, num_t n);
+    num_t result;
+    int   top;
+    result = mod_n(wide_t'(1), n);
+    top = 0;
+    for (int i = 0; i < MODEL_W; i++) if (e[i]) top = i;
+    for (int i = top; i >= 0; i--) begin
+      result = mul_mod(result, result, n);
+      if (e[i]) result = mul_mod(result, x, n);
+    end
+    return result;
+  endfunction
+
+  // CRT result of the exponents that a bank holds, as Garner's formula
+  // gives it, so that a wrong dp yields the wrong value the hardware makes
+  function automatic num_t crt_reference(num_t c, int bank);
+    rsa_key_t key;
+    num_t a_p;
+    num_t a_q;
+    num_t h;
+    key = bank_key[bank];
+    a_p = power_big(mod_n(wide_t'(c), key.p), bank_dp[bank], key.p);
+    a_q = power_big(mod_n(wide_t'(c), key.q), bank_dq[bank], key.q);
+    h = mul_mod(
+        key.qinv,
+        mod_n(
+            wide_t'(a_p) + wide_t'(key.p) - wide_t'(mod_n(wide_t'(a_q), key.p)), key.p
+        ),
+        key.p
+    );
+    return num_t'(wide_t'(a_q) + wide_t'(h) * wide_t'(key.q));
   endfunction
 
   task automatic make_bank(int bank, int nbits);
@@ -256,6 +379,7 @@ module tb_sjp_expctl;
     bank_n[bank] = n;
     bank_rbits[bank] = 1 + $urandom_range(0, 95);
     bank_r2[bank] = mod_n(wide_t'(1) << (2 * bank_rbits[bank]), n);
+    bank_private[bank] = 0;
   endtask
 
   // test accounting
@@ -272,6 +396,146 @@ module tb_sjp_expctl;
     $display("FAIL %0t: %s", $time, what);
   endtask
 
+  // key files of the test vectors
+
+  task automatic load_key(string path);
+    rsa_key_t key;
+    int fd;
+    string field;
+    num_t value;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error($sformatf("no key file %s", path));
+      return;
+    end
+    key = '{default: 0};
+    while ($fscanf(
+        fd, "%s %h", field, value
+    ) == 2) begin
+      case (field)
+        "bits": key.bits = int'(value);
+        "n": key.n = value;
+        "e": key.e = value[63:0];
+        "d": key.d = value;
+        "p": key.p = value;
+        "q": key.q = value;
+        "dp": key.dp = value;
+        "dq": key.dq = value;
+        "qinv": key.qinv = value;
+        "em0": key.em = value;
+        "sig0": key.sig = value;
+        default: ;
+      endcase
+    end
+    $fclose(fd);
+    for (int i = 0; i < 64; i++) if (key.e[i]) key.ebits = i + 1;
+    if (key.n != num_t'(wide_t'(key.p) * wide_t'(key.q)) || key.bits == 0)
+      error($sformatf("%s: key fields", path));
+    else keys.push_back(key);
+  endtask
+
+  // key store words of a number, least significant first
+  task automatic ks_write(int address, num_t value, int words);
+    for (int i = 0; i < words; i++) ks_mem[address+i] = value[64*i+:64];
+  endtask
+
+  function automatic num_t ks_read(int address, int words, bit clear);
+    num_t value;
+    value = '0;
+    for (int i = 0; i < words; i++) begin
+      if (ks_mem.exists(address + i)) value[64*i+:64] = ks_mem[address+i];
+      if (clear) ks_mem[address+i] = 64'd0;
+    end
+    return value;
+  endfunction
+
+  function automatic int scratch_base(int ctx);
+    return KS_SCRATCH_BASE + ctx * KS_SCRATCH_WORDS;
+  endfunction
+
+  function automatic bit scratch_clear(int ctx);
+    for (int i = 0; i < KS_SCRATCH_WORDS; i++) begin
+      if (ks_mem.exists(scratch_base(ctx) + i) && ks_mem[scratch_base(ctx)+i] != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic int class_of(int bits);
+    return (bits + 32 * LANES - 1) / (32 * LANES);
+  endfunction
+
+  // A private key of the test vectors in a bank, used at a size of `bits`
+  // (at least its own). An exponent can be replaced by an equivalent one,
+  // dp + k*(p-1) with k > 0, or made wrong.
+  task automatic make_private_bank(int bank, int key_index, int bits, int dp_form, int dq_form);
+    rsa_key_t key;
+    num_t limit;
+    key = keys[key_index];
+    bank_private[bank] = 1;
+    bank_key[bank] = key;
+    bank_bits[bank] = bits;
+    bank_n[bank] = key.n;
+    bank_rbits[bank] = 1 + $urandom_range(0, 95);
+    bank_r2[bank] = mod_n(wide_t'(1) << (2 * bank_rbits[bank]), key.n);
+    bank_prime_rbits[bank] = 1 + $urandom_range(0, 95);
+    limit = (bits / 2 >= MODEL_W) ? '1 : (num_t'(1) << (bits / 2)) - 1;
+    bank_dp[bank] = exponent_form(key.dp, key.p, limit, dp_form);
+    bank_dq[bank] = exponent_form(key.dq, key.q, limit, dq_form);
+    ks_write(bank * KS_BANK_WORDS + KS_DP, bank_dp[bank], bits / 128);
+    ks_write(bank * KS_BANK_WORDS + KS_DQ, bank_dq[bank], bits / 128);
+  endtask
+
+  // 0 the key's own, 1 equivalent and larger, 2 wrong
+  function automatic num_t exponent_form(num_t exponent, num_t prime, num_t limit, int form);
+    num_t value;
+    value = exponent;
+    if (form == 1) begin
+      for (int k = 0; k < 64; k++) begin
+        num_t step;
+        step = num_t'(wide_t'(prime - 1) * wide_t'($urandom_range(1, 1 << 20)));
+        if (limit - value > step) value = value + step;
+      end
+    end else if (form == 2) begin
+      value = value ^ random_num(256) ^ 1'b1;
+    end
+    return value;
+  endfunction
+
+  // a bank vector of a modulus group, as key setup would have formed it
+  function automatic bit bank_vector(int bank, bit [1:0] modulus, bit [3:0] kind, output num_t v);
+    rsa_key_t key;
+    int r;
+    v = '0;
+    if (!bank_private[bank]) begin
+      if (modulus != MOD_N || kind != BK_R2) return 0;
+      v = bank_r2[bank];
+      return 1;
+    end
+    key = bank_key[bank];
+    r   = bank_prime_rbits[bank];
+    case (modulus)
+      MOD_N: begin
+        if (kind == BK_R2) v = bank_r2[bank];
+        else if (kind == BK_QR2) v = mod_n(wide_t'(key.q) << (2 * bank_rbits[bank]), key.n);
+        else return 0;
+      end
+      MOD_P: begin
+        if (kind == BK_R2) v = mod_n(wide_t'(1) << (2 * r), key.p);
+        else if (kind == BK_X) v = mod_n(wide_t'(1) << (bank_bits[bank] / 2 + 2 * r), key.p);
+        else if (kind == BK_QINV) v = key.qinv;
+        else if (kind == BK_QNM) v = mod_n(wide_t'(key.p - key.qinv) << r, key.p);
+        else return 0;
+      end
+      MOD_Q: begin
+        if (kind == BK_R2) v = mod_n(wide_t'(1) << (2 * r), key.q);
+        else if (kind == BK_X) v = mod_n(wide_t'(1) << (bank_bits[bank] / 2 + 2 * r), key.q);
+        else return 0;
+      end
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
   // job creation
 
   function automatic exp_job new_job(int ctx, int ebits, bit [63:0] e_value);
@@ -286,14 +550,32 @@ module tb_sjp_expctl;
     job.dst = 32'h4000_0000 + job.id * 32'h1000;
     size = 1024 + 512 * $urandom_range(0, (MAX_BITS - 1024) / 512);
     job.words = WORDS_W'(size / 64);
-    job.class_value = CLASS_W'((size + 32 * LANES - 1) / (32 * LANES));
+    job.class_value = CLASS_W'(class_of(size));
     job.ebits = ebits;
     if (ebits == 64) job.e = e_value;
     else job.e = e_value & ((64'd1 << ebits) - 64'd1);
     job.e[ebits-1] = 1'b1;
-    job.x = mod_n(wide_t'(random_num(MODEL_W)), bank_n[job.bank]);
+    job.x = mod_n(wide_t'(random_num(PUBLIC_W)), bank_n[job.bank]);
+    job.fc_error_at = -1;
     job.abort_plan = ABORT_NONE;
     job.trace = {};
+    return job;
+  endfunction
+
+  // RSA_PRIVATE on a bank, with the key's test message or a random input
+  function automatic exp_job new_private_job(int bank, bit test_message);
+    exp_job   job;
+    rsa_key_t key;
+    key = bank_key[bank];
+    job = new_job(bank / 2, 2, 64'h3);
+    job.op = OP_RSA_PRIVATE;
+    job.bank = bank;
+    job.words = WORDS_W'(bank_bits[bank] / 64);
+    job.class_value = CLASS_W'(class_of(bank_bits[bank]));
+    job.prime_class = CLASS_W'(class_of(bank_bits[bank] / 2));
+    job.ebits = key.ebits;
+    job.e = key.e;
+    job.x = test_message ? key.em : mod_n(wide_t'(random_num(MODEL_W)), key.n);
     return job;
   endfunction
 
@@ -330,6 +612,7 @@ module tb_sjp_expctl;
     jobs.push_back(job);
     ctx_queue[job.ctx].push_back(job);
     by_src[job.src] = job;
+    by_src[job.src+job.words*4] = job;
     by_dst[job.dst] = job;
   endtask
 
@@ -348,13 +631,15 @@ module tb_sjp_expctl;
     bit [PRG_W-1:0] desc;
     num_t x;
     num_t y;
+    num_t x2;
+    num_t y2;
     int z;
     exp_job job;
   } slot_t;
 
   slot_t slot[JOB_SLOTS];
   int grant_age;
-  int done_pending[CONTEXTS];
+  bit done_fail[CONTEXTS][$];
   int lane_pointer;
   bit [CONTEXTS-1:0] prev_hold;
 
@@ -362,10 +647,14 @@ module tb_sjp_expctl;
   int fc_left;
   exp_job fc_job;
   int fc_vec;
+  int fc_index;
   bit rc_active;
   int rc_left;
   exp_job rc_job;
   int rc_vec;
+  int rc_index;
+  int ks_due[$];
+  int ks_due_address[$];
 
   bit [CONTEXTS-1:0] abort_driven;
   int abort_age[CONTEXTS];
@@ -374,18 +663,153 @@ module tb_sjp_expctl;
     return 2 + 2 * (ebits - 1) + 1;
   endfunction
 
+  // products of a private job: four to enter both ladders, four per ladder
+  // step over S/2 bits, two for Garner, two to recombine, the verify ladder
+  // and VERIFY
+  function automatic int private_count(exp_job job);
+    return 4 + 4 * (int'(job.words) * 32) + 2 + 2 + product_count(job.ebits) + 1;
+  endfunction
+
+  function automatic int expected_products(exp_job job);
+    return (job.op == OP_RSA_PRIVATE) ? private_count(job) : product_count(job.ebits);
+  endfunction
+
+  function automatic pattern_t pattern(bit [1:0] kind, bit [1:0] modulus, bit [1:0] x_src,
+                                       bit [1:0] y_src, bit [3:0] y_kind, bit [3:0] y2_kind,
+                                       bit square);
+    pattern_t p;
+    p.kind = kind;
+    p.modulus = modulus;
+    p.x_src = x_src;
+    p.y_src = y_src;
+    p.y_kind = y_kind;
+    p.y2_kind = y2_kind;
+    p.square = square;
+    return p;
+  endfunction
+
+  // Product i of the private sequence of the specification. Bank kinds are
+  // compared only where y is a bank vector, and y2 only for PRODUCT2.
+  function automatic pattern_t private_pattern(exp_job job, int i);
+    int steps;
+    int garner;
+    int verify;
+    int k;
+    steps  = int'(job.words) * 32;
+    garner = 4 + 4 * steps;
+    verify = garner + 4;
+    if (i < 4) begin
+      if (i % 2 == 0)
+        return pattern(PRG_PRODUCT2, (i < 2) ? MOD_P : MOD_Q, SRC_WRAM, SRC_BANK, BK_R2, BK_X, 0);
+      return pattern(PRG_PRODUCT, (i < 2) ? MOD_P : MOD_Q, SRC_ONE, SRC_BANK, BK_R2, 0, 0);
+    end
+    if (i < garner)
+      return pattern(
+          PRG_PRODUCT, ((i - 4) % 4 < 2) ? MOD_P : MOD_Q, SRC_WRAM, SRC_WRAM, 0, 0, (i % 2) == 1
+      );
+    if (i == garner) return pattern(PRG_PRODUCT, MOD_Q, SRC_WRAM, SRC_ONE, 0, 0, 0);
+    if (i == garner + 1)
+      return pattern(PRG_PRODUCT2, MOD_P, SRC_WRAM, SRC_BANK, BK_QINV, BK_QNM, 0);
+    if (i == garner + 2) return pattern(PRG_PRODUCT2, MOD_N, SRC_WRAM, SRC_BANK, BK_QR2, BK_R2, 0);
+    if (i == garner + 3) return pattern(PRG_PRODUCT, MOD_N, SRC_WRAM, SRC_ONE, 0, 0, 0);
+    k = i - verify;
+    if (k == 0) return pattern(PRG_PRODUCT, MOD_N, SRC_WRAM, SRC_BANK, BK_R2, 0, 0);
+    if (k < product_count(job.ebits) - 1)
+      return pattern(PRG_PRODUCT, MOD_N, SRC_WRAM, SRC_WRAM, 0, 0, k % 2 == 1);
+    if (k == product_count(job.ebits) - 1)
+      return pattern(PRG_PRODUCT, MOD_N, SRC_WRAM, SRC_ONE, 0, 0, 0);
+    return pattern(PRG_VERIFY, MOD_N, SRC_WRAM, SRC_WRAM, 0, 0, 0);
+  endfunction
+
+  function automatic string pattern_text(pattern_t p);
+    return $sformatf(
+        "kind %0d mod %0d x %0d y %0d/%0d y2 %0d square %0d",
+        p.kind,
+        p.modulus,
+        p.x_src,
+        p.y_src,
+        p.y_kind,
+        p.y2_kind,
+        p.square
+    );
+  endfunction
+
+  function automatic pattern_t observed(bit [PRG_W-1:0] desc);
+    pattern_t p;
+    p = pattern(
+        desc[PRG_KIND+:2],
+        desc[PRG_MOD+:2],
+        desc[PRG_X_SRC+:2],
+        desc[PRG_Y_SRC+:2],
+        (desc[PRG_Y_SRC+:2] == SRC_BANK) ? desc[PRG_Y_KIND+:4] : 4'd0,
+        (desc[PRG_KIND+:2] == PRG_PRODUCT2) ? desc[PRG_Y2_KIND+:4] : 4'd0,
+        desc[PRG_X_SRC+:2] == SRC_WRAM && desc[PRG_Y_SRC+:2] == SRC_WRAM &&
+                desc[PRG_X+:VEC_W] == desc[PRG_Y+:VEC_W]
+    );
+    if (desc[PRG_KIND+:2] == PRG_PRODUCT2 && desc[PRG_Y2_SRC+:2] != SRC_BANK) p.y2_kind = 4'hf;
+    return p;
+  endfunction
+
+  // The vectors of a private job link up as the specification says: a_q is
+  // read by h, converted exactly, and m_out is kept for the verify ladder and
+  // the result.
+  function automatic bit private_links(exp_job job);
+    int garner;
+    int verify;
+    bit [PRG_W-1:0] a_q;
+    bit [PRG_W-1:0] h;
+    bit [PRG_W-1:0] m_bar;
+    bit [PRG_W-1:0] m_out;
+    bit [PRG_W-1:0] map;
+    garner = 4 + 4 * int'(job.words) * 32;
+    verify = garner + 4;
+    if (job.descs.size() <= verify) return 1;
+    a_q = job.descs[garner];
+    h = job.descs[garner+1];
+    m_bar = job.descs[garner+2];
+    m_out = job.descs[garner+3];
+    map = job.descs[verify];
+    if (h[PRG_X2+:VEC_W] != a_q[PRG_Z+:VEC_W]) return 0;
+    if (m_out[PRG_X+:VEC_W] != m_bar[PRG_Z+:VEC_W]) return 0;
+    if (map[PRG_X+:VEC_W] != m_out[PRG_Z+:VEC_W]) return 0;
+    if (job.reversals >= 2 &&
+        (job.rc_vec[0] != int'(a_q[PRG_Z+:VEC_W]) || job.rc_vec[1] != int'(h[PRG_Z+:VEC_W])))
+      return 0;
+    if (job.reversals == 3 && job.rc_vec[2] != int'(m_out[PRG_Z+:VEC_W])) return 0;
+    if (job.conversions >= 5 && (m_bar[PRG_X+:VEC_W] != job.fc_vec[3] ||
+                                 m_bar[PRG_X2+:VEC_W] != job.fc_vec[4]))
+      return 0;
+    return 1;
+  endfunction
+
   // A finished job is checked against the model here.
   task automatic finish_job(exp_job job, bit [2:0] status);
     bit [2:0] expected;
     string tag;
+    bit scratch_stage;
+    num_t want;
     job.finished = 1;
     job.status = status;
     job.done_cycle = cycle;
-    tag = $sformatf("job %0d ctx %0d ebits %0d", job.id, job.ctx, job.ebits);
-    if (job.op != OP_RSA_PUBLIC) expected = ST_BAD_COMMAND;
+    tag = $sformatf(
+        "job %0d ctx %0d %s ebits %0d",
+        job.id,
+        job.ctx,
+        (job.op == OP_RSA_PRIVATE) ? "private" : "public",
+        job.ebits
+    );
+    if (job.op == OP_RSA_PRIVATE && bank_private[job.bank]) want = crt_reference(job.x, job.bank);
+    else want = power(job.x, job.e, bank_n[job.bank]);
+    if (job.op != OP_RSA_PUBLIC && job.op != OP_RSA_PRIVATE) expected = ST_BAD_COMMAND;
+    else if (job.op == OP_RSA_PRIVATE && !bank_private[job.bank]) expected = ST_NO_KEY;
     else if (job.aborted) expected = ST_ABORTED;
-    else if (job.fc_error) expected = ST_BUS_ERROR;
+    else if (job.fc_error || job.fc_error_at == 0) expected = ST_BUS_ERROR;
     else if (job.x >= bank_n[job.bank]) expected = ST_INPUT_RANGE;
+    else if (job.fc_error_at > 0) expected = ST_BUS_ERROR;
+    else if (job.op == OP_RSA_PRIVATE && (job.force_fail || power(
+            want, job.e, bank_n[job.bank]
+        ) != job.x))
+      expected = ST_VERIFY_FAIL;
     else if (job.rc_error) expected = ST_BUS_ERROR;
     else expected = ST_OK;
     if (status != expected) begin
@@ -400,7 +824,7 @@ module tb_sjp_expctl;
         return;
       end
     end
-    if (done_pending[job.ctx] != 0 || (fc_active && fc_job == job) ||
+    if (done_fail[job.ctx].size() != 0 || (fc_active && fc_job == job) ||
         (rc_active && rc_job == job)) begin
       error($sformatf("%s: done with work outstanding", tag));
       return;
@@ -410,10 +834,11 @@ module tb_sjp_expctl;
       return;
     end
 
-    if (expected == ST_OK || (expected == ST_BUS_ERROR && job.rc_error)) begin
-      if (job.products != product_count(job.ebits)) begin
-        error($sformatf(
-              "%s: %0d products, expected %0d", tag, job.products, product_count(job.ebits)));
+    if (expected == ST_OK || expected == ST_VERIFY_FAIL ||
+        (expected == ST_BUS_ERROR && job.rc_error)) begin
+      if (job.products != expected_products(job)) begin
+        error($sformatf("%s: %0d products, expected %0d", tag, job.products, expected_products(job)
+              ));
         return;
       end
       if (!check_pattern(job)) begin
@@ -421,29 +846,77 @@ module tb_sjp_expctl;
         return;
       end
     end
-    if (expected == ST_ABORTED && job.products > product_count(job.ebits)) begin
+    if (expected == ST_ABORTED && job.products > expected_products(job)) begin
       error($sformatf("%s: aborted job ran %0d products", tag, job.products));
       return;
     end
     if (expected == ST_OK) begin
-      num_t want;
-      want = power(job.x, job.e, bank_n[job.bank]);
       if (!job.result_written || job.result != want) begin
         error($sformatf("%s: result %h, expected %h", tag, job.result, want));
         return;
       end
+    end else if (job.result_written && !job.rc_error) begin
+      error($sformatf("%s: result written with status %0d", tag, status));
+      return;
     end
     if (expected == ST_ABORTED && job.rc_seen && job.abort_cycle >= job.rc_accept_cycle &&
         job.rc_done_cycle - job.abort_cycle >= 2 && !job.rc_abort_seen) begin
       error($sformatf("%s: reverse conversion not stopped by rc_abort", tag));
       return;
     end
+
+    // private work: dp and dq read in full, the scratch stage whole or not at
+    // all, and the scratch area clear at the end
+    if (job.op == OP_RSA_PRIVATE) begin
+      scratch_stage = (expected == ST_OK || expected == ST_VERIFY_FAIL ||
+                       (expected == ST_BUS_ERROR && job.rc_error));
+      if (expected == ST_NO_KEY && (job.fc_seen || job.ks_reads != 0 || job.products != 0)) begin
+        error($sformatf("%s: NO_KEY job did work", tag));
+        return;
+      end
+      if (scratch_stage && job.ks_reads != 2 * int'(job.words) / 2) begin
+        error($sformatf("%s: %0d key store reads, expected %0d", tag, job.ks_reads, job.words));
+        return;
+      end
+      if (!((job.sink_writes == 0 && job.clear_reads == 0) ||
+            (job.sink_writes == 2 && job.clear_reads == 2)) ||
+          (scratch_stage && job.sink_writes != 2)) begin
+        error($sformatf(
+              "%s: %0d scratch writes, %0d clearing reads", tag, job.sink_writes, job.clear_reads));
+        return;
+      end
+      if (!scratch_clear(job.ctx)) begin
+        error($sformatf("%s: scratch area not clear", tag));
+        return;
+      end
+      if (!private_links(job)) begin
+        error($sformatf("%s: vectors of the private sequence do not link up", tag));
+        return;
+      end
+      if (expected == ST_OK && bank_dp[job.bank] == bank_key[job.bank].dp &&
+          bank_dq[job.bank] == bank_key[job.bank].dq) begin
+        want = power_big(job.x, bank_key[job.bank].d, bank_n[job.bank]);
+        if (job.result != want || (job.x == bank_key[job.bank].em &&
+                                   job.result != bank_key[job.bank].sig)) begin
+          error($sformatf("%s: result differs from the key's d or signature", tag));
+          return;
+        end
+      end
+    end
     passed++;
   endtask
 
   // The pattern of an RSA_PUBLIC product sequence depends on ebits only:
-  // R2, square, then per ladder bit R0*R1 and a square, and last one.
+  // R2, square, then per ladder bit R0*R1 and a square, and last one. The
+  // private sequence depends on S and ebits only.
   function automatic bit check_pattern(exp_job job);
+    if (job.op == OP_RSA_PRIVATE) begin
+      if (job.trace.size() != private_count(job)) return 0;
+      for (int i = 0; i < job.trace.size(); i++) begin
+        if (observed(job.descs[i]) != private_pattern(job, i)) return 0;
+      end
+      return 1;
+    end
     if (job.trace.size() != product_count(job.ebits)) return 0;
     for (int i = 0; i < job.trace.size(); i++) begin
       bit [1:0] want_y;
@@ -451,14 +924,16 @@ module tb_sjp_expctl;
       else if (i == job.trace.size() - 1) want_y = SRC_ONE;
       else want_y = SRC_WRAM;
       if (job.trace[i].x_src != SRC_WRAM || job.trace[i].y_src != want_y) return 0;
+      if (i == 0 && job.trace[i].y_kind != BK_R2) return 0;
       if (i >= 1 && i < job.trace.size() - 1 && job.trace[i].square != (i % 2 == 1)) return 0;
     end
     return 1;
   endfunction
 
   // read one product operand from the model
-  function automatic bit operand(exp_job job, bit [1:0] source, int vec, int bank, output num_t v);
-    if (source == SRC_BANK) v = bank_r2[bank];
+  function automatic bit operand(exp_job job, bit [1:0] source, bit [3:0] kind, int vec,
+                                 bit [1:0] modulus, output num_t v);
+    if (source == SRC_BANK) return bank_vector(job.bank, modulus, kind, v);
     else if (source == SRC_ONE) v = 1;
     else begin
       if (vec < job.ctx * CTX_VECS || vec >= (job.ctx + 1) * CTX_VECS || !vec_valid[vec]) begin
@@ -468,6 +943,12 @@ module tb_sjp_expctl;
       v = vec_value[vec];
     end
     return 1;
+  endfunction
+
+  function automatic num_t modulus_of(int bank, bit [1:0] modulus);
+    if (modulus == MOD_P) return bank_key[bank].p;
+    if (modulus == MOD_Q) return bank_key[bank].q;
+    return bank_n[bank];
   endfunction
 
   // Every stand-in runs here at the falling edge. Values driven now are
@@ -503,6 +984,7 @@ module tb_sjp_expctl;
           job_valid[c] = 1'b1;
           job_op[4*c+:4] = job.op;
           job_bank[BANK_W*c+:BANK_W] = BANK_W'(job.bank);
+          job_private[c] = bank_private[job.bank];
           job_src[ADDR_W*c+:ADDR_W] = job.src;
           job_dst[ADDR_W*c+:ADDR_W] = job.dst;
           job_words[WORDS_W*c+:WORDS_W] = job.words;
@@ -541,6 +1023,8 @@ module tb_sjp_expctl;
               fire = (in_flight >= job.abort_value);
               if (fire) job.in_flight_at_abort = in_flight;
             end
+            ABORT_AT_SINK: fire = (job.sink_writes > job.abort_value);
+            ABORT_AT_CLEAR: fire = (job.clear_reads > job.abort_value);
             default: fire = 0;
           endcase
           if (fire) begin
@@ -557,12 +1041,7 @@ module tb_sjp_expctl;
       for (int s = 0; s < JOB_SLOTS; s++) begin
         if (slot[s].busy && slot[s].started) begin
           slot[s].left--;
-          if (slot[s].left <= 0) begin
-            vec_value[slot[s].z] = montgomery(slot[s].x, slot[s].y, slot[s].bank);
-            vec_valid[slot[s].z] = 1;
-            done_pending[slot[s].ctx]++;
-            slot[s].busy = 0;
-          end
+          if (slot[s].left <= 0) finish_product(s);
         end
       end
       for (int n = 0; n < JOB_SLOTS; n++) begin
@@ -578,9 +1057,10 @@ module tb_sjp_expctl;
       end
       for (int c = 0; c < CONTEXTS; c++) begin
         prod_done[c] = 1'b0;
-        if (done_pending[c] != 0) begin
+        prod_fail[c] = 1'b0;
+        if (done_fail[c].size() != 0) begin
           prod_done[c] = 1'b1;
-          done_pending[c]--;
+          prod_fail[c] = done_fail[c].pop_front();
         end
       end
 
@@ -611,11 +1091,12 @@ module tb_sjp_expctl;
 
       forward_converter();
       reverse_converter();
+      key_store();
     end
   end
 
-  // Step of product i of a job: the map, the square, one per ladder bit and
-  // the exit.
+  // Step of product i of a public job: the map, the square, one per ladder
+  // bit and the exit.
   function automatic int step_of(exp_job job, int index);
     if (index < 2) return index;
     if (index == product_count(job.ebits) - 1) return job.ebits + 1;
@@ -624,38 +1105,114 @@ module tb_sjp_expctl;
 
   function automatic bit reads_vector(bit [PRG_W-1:0] desc, int vec);
     return (desc[PRG_X_SRC+:2] == SRC_WRAM && int'(desc[PRG_X+:VEC_W]) == vec) ||
-        (desc[PRG_Y_SRC+:2] == SRC_WRAM && int'(desc[PRG_Y+:VEC_W]) == vec);
+        (desc[PRG_Y_SRC+:2] == SRC_WRAM && int'(desc[PRG_Y+:VEC_W]) == vec) ||
+        (desc[PRG_KIND+:2] == PRG_PRODUCT2 && int'(desc[PRG_X2+:VEC_W]) == vec) ||
+        (desc[PRG_KIND+:2] == PRG_PRODUCT2 && desc[PRG_Y2_SRC+:2] == SRC_WRAM &&
+         int'(desc[PRG_Y2+:VEC_W]) == vec);
+  endfunction
+
+  function automatic bit writes_vector(bit [PRG_W-1:0] desc, int vec);
+    return desc[PRG_KIND+:2] != PRG_VERIFY && int'(desc[PRG_Z+:VEC_W]) == vec;
   endfunction
 
   // read after write, write after write and write after read against every
   // older product still in a slot
   function automatic bit blocked(int s);
+    if (slot[s].desc[PRG_KIND+:2] == PRG_VERIFY) begin
+      for (int t = 0; t < JOB_SLOTS; t++) begin
+        if (t != s && slot[t].busy && slot[t].age < slot[s].age && (writes_vector(
+                slot[t].desc, int'(slot[s].desc[PRG_X+:VEC_W])
+            ) || writes_vector(
+                slot[t].desc, int'(slot[s].desc[PRG_Y+:VEC_W])
+            )))
+          return 1;
+      end
+      return 0;
+    end
     for (int t = 0; t < JOB_SLOTS; t++) begin
       if (t != s && slot[t].busy && slot[t].age < slot[s].age) begin
-        if (reads_vector(slot[s].desc, slot[t].z)) return 1;
-        if (slot[s].z == slot[t].z) return 1;
+        if (slot[t].desc[PRG_KIND+:2] != PRG_VERIFY && reads_vector(slot[s].desc, slot[t].z))
+          return 1;
+        if (slot[t].desc[PRG_KIND+:2] != PRG_VERIFY && slot[s].z == slot[t].z) return 1;
         if (!slot[t].started && reads_vector(slot[t].desc, slot[s].z)) return 1;
       end
     end
     return 0;
   endfunction
 
+  // A latency that varies with the product's place in its job but not with
+  // anything else, so that products finish out of order and their waits
+  // in the sequencer show, while two jobs with the same sequence still see
+  // the same latencies.
+  function automatic int index_latency(int index);
+    bit [31:0] mixed;
+    mixed = 32'(index) * 32'h9e37_79b9;
+    return 1 + int'(mixed[31:26]);
+  endfunction
+
   task automatic start_product(int s);
     exp_job job;
+    bit [PRG_W-1:0] desc;
+    bit [1:0] modulus;
     bit ok;
     job = slot[s].job;
-    ok = operand(job, slot[s].desc[PRG_X_SRC+:2], int'(slot[s].desc[PRG_X+:VEC_W]), job.bank,
-                 slot[s].x);
+    desc = slot[s].desc;
+    modulus = desc[PRG_MOD+:2];
+    ok = operand(job, desc[PRG_X_SRC+:2], 4'd0, int'(desc[PRG_X+:VEC_W]), modulus, slot[s].x);
     ok &= operand(
-        job, slot[s].desc[PRG_Y_SRC+:2], int'(slot[s].desc[PRG_Y+:VEC_W]), job.bank, slot[s].y
+        job, desc[PRG_Y_SRC+:2], desc[PRG_Y_KIND+:4], int'(desc[PRG_Y+:VEC_W]), modulus, slot[s].y
     );
+    slot[s].x2 = 0;
+    slot[s].y2 = 0;
+    if (desc[PRG_KIND+:2] == PRG_PRODUCT2) begin
+      ok &= operand(job, SRC_WRAM, 4'd0, int'(desc[PRG_X2+:VEC_W]), modulus, slot[s].x2);
+      ok &= operand(
+          job,
+          desc[PRG_Y2_SRC+:2],
+          desc[PRG_Y2_KIND+:4],
+          int'(desc[PRG_Y2+:VEC_W]),
+          modulus,
+          slot[s].y2
+      );
+    end
     if (!ok)
       error($sformatf(
             "job %0d: product %0d reads an unwritten or foreign vector", job.id, slot[s].index));
-    vec_valid[slot[s].z] = 0;
+    if (desc[PRG_KIND+:2] != PRG_VERIFY) vec_valid[slot[s].z] = 0;
     slot[s].started = 1;
-    slot[s].left = $urandom_range(prod_latency_min, prod_latency_max);
+    slot[s].left = latency_by_index ? index_latency(slot[s].index) :
+        $urandom_range(prod_latency_min, prod_latency_max);
     job.trace[slot[s].index].start = cycle - job.start_cycle;
+  endtask
+
+  // The result of a product: z = (x*y + x2*y2)*R^-1 modulo the product's
+  // modulus, or the verify check.
+  task automatic finish_product(int s);
+    exp_job job;
+    bit [PRG_W-1:0] desc;
+    num_t m;
+    num_t t;
+    int r;
+    bit fail;
+    job = slot[s].job;
+    desc = slot[s].desc;
+    m = modulus_of(slot[s].bank, desc[PRG_MOD+:2]);
+    r = (desc[PRG_MOD+:2] == MOD_N) ? bank_rbits[slot[s].bank] : bank_prime_rbits[slot[s].bank];
+    fail = 0;
+    if (desc[PRG_KIND+:2] == PRG_VERIFY) begin
+      fail = job.force_fail || (mod_n(wide_t'(slot[s].x), m) != mod_n(wide_t'(slot[s].y), m));
+      job.verify_seen = 1;
+      job.verify_failed = fail;
+      job.verify_done_cycle = cycle - job.start_cycle;
+    end else begin
+      t = mul_mod(slot[s].x, slot[s].y, m);
+      if (desc[PRG_KIND+:2] == PRG_PRODUCT2)
+        t = mod_n(wide_t'(t) + wide_t'(mul_mod(slot[s].x2, slot[s].y2, m)), m);
+      vec_value[slot[s].z] = halve(t, m, r);
+      vec_valid[slot[s].z] = 1;
+    end
+    done_fail[slot[s].ctx].push_back(fail);
+    slot[s].busy = 0;
   endtask
 
   task automatic grant_product(int s, int c);
@@ -666,6 +1223,7 @@ module tb_sjp_expctl;
     int step;
     bit bit_free;
     trace_t entry;
+    pattern_t want;
     job  = ctx_job[c];
     desc = prod_desc[PRG_W*c+:PRG_W];
     if (job == null) begin
@@ -673,22 +1231,44 @@ module tb_sjp_expctl;
       return;
     end
     bank = int'(desc[PRG_BANK+:BANK_W]);
-    if (desc[PRG_KIND+:2] != PRG_PRODUCT || bank != job.bank ||
-        desc[PRG_CLASS+:CLASS_W] != job.class_value)
+    if (job.op == OP_RSA_PRIVATE) begin
+      want = private_pattern(job, job.products);
+      if (job.products >= private_count(job) || observed(desc) != want) begin
+        error($sformatf(
+              "job %0d: product %0d is %s, expected %s",
+              job.id,
+              job.products,
+              pattern_text(
+                  observed(desc)
+              ),
+              pattern_text(
+                  want
+              )
+              ));
+      end
+      if (bank != job.bank || desc[PRG_CLASS+:CLASS_W] !=
+          ((desc[PRG_MOD+:2] == MOD_N) ? job.class_value : job.prime_class))
+        error($sformatf("job %0d: product descriptor fields %h", job.id, desc));
+    end else if (desc[PRG_KIND+:2] != PRG_PRODUCT || desc[PRG_MOD+:2] != MOD_N ||
+                 bank != job.bank || desc[PRG_CLASS+:CLASS_W] != job.class_value) begin
       error($sformatf("job %0d: product descriptor fields %h", job.id, desc));
+    end
     if (int'(desc[PRG_Z+:VEC_W]) < c * CTX_VECS || int'(desc[PRG_Z+:VEC_W]) >= (c + 1) * CTX_VECS)
       error($sformatf("job %0d: product writes a foreign vector", job.id));
 
     // Only a product that reads every result of the step before may be
     // granted while that step still has products in flight, because which
-    // result the others read depends on the exponent bits.
-    step = step_of(job, job.products);
-    bit_free = (step == 1) || (step >= 2 && step <= job.ebits && job.products % 2 == 0);
+    // result the others read depends on the exponent bits. The private
+    // ladders are checked by their timing instead.
     in_flight = 1;
     for (int t = 0; t < JOB_SLOTS; t++) begin
-      if (slot[t].busy && slot[t].job == job) begin
-        in_flight++;
-        if (step_of(job, slot[t].index) < step) begin
+      if (slot[t].busy && slot[t].job == job) in_flight++;
+    end
+    if (job.op != OP_RSA_PRIVATE) begin
+      step = step_of(job, job.products);
+      bit_free = (step == 1) || (step >= 2 && step <= job.ebits && job.products % 2 == 0);
+      for (int t = 0; t < JOB_SLOTS; t++) begin
+        if (slot[t].busy && slot[t].job == job && step_of(job, slot[t].index) < step) begin
           job.early_grants++;
           if (!bit_free)
             error($sformatf(
@@ -712,13 +1292,20 @@ module tb_sjp_expctl;
     slot[s].z = int'(desc[PRG_Z+:VEC_W]);
     entry.cycle = cycle - job.start_cycle;
     entry.start = -1;
+    entry.kind = desc[PRG_KIND+:2];
+    entry.modulus = desc[PRG_MOD+:2];
     entry.x_src = desc[PRG_X_SRC+:2];
     entry.y_src = desc[PRG_Y_SRC+:2];
+    entry.y_kind = desc[PRG_Y_KIND+:4];
+    entry.y2_kind = desc[PRG_Y2_KIND+:4];
     entry.square = (desc[PRG_Y_SRC+:2] == SRC_WRAM) && (desc[PRG_X+:VEC_W] == desc[PRG_Y+:VEC_W]);
     job.trace.push_back(entry);
+    job.descs.push_back(desc);
     job.products++;
   endtask
 
+  // Forward conversions: the input with its compare, then for a private job
+  // c_lo and c_hi in the primes' class, and later the two scratch values.
   task automatic forward_converter();
     fc_done = 1'b0;
     fc_below = 1'b0;
@@ -726,12 +1313,23 @@ module tb_sjp_expctl;
     if (fc_active) begin
       fc_left--;
       if (fc_left <= 0) begin
+        num_t value;
+        int   half;
         fc_active = 0;
         fc_done = 1'b1;
-        fc_bus_error = fc_job.fc_error;
+        half = int'(fc_job.words) * 32;
+        case (fc_index)
+          1: value = fc_job.x & ((num_t'(1) << half) - 1);
+          2: value = fc_job.x >> half;
+          3: value = ks_read(scratch_base(fc_job.ctx) + KS_SCRATCH_H, int'(fc_job.words) / 2, 1);
+          4:
+          value = ks_read(scratch_base(fc_job.ctx) + KS_SCRATCH_A, int'(fc_job.words) / 2 + 1, 1);
+          default: value = fc_job.x;
+        endcase
+        fc_bus_error = fc_job.fc_error || (fc_job.fc_error_at == fc_index);
         fc_below = (fc_job.x < bank_n[fc_job.bank]);
-        if (!fc_job.fc_error) begin
-          vec_value[fc_vec] = fc_job.x;
+        if (!fc_bus_error) begin
+          vec_value[fc_vec] = value;
           vec_valid[fc_vec] = 1;
         end
       end
@@ -739,68 +1337,219 @@ module tb_sjp_expctl;
     fc_req_ready = !fc_active && ($urandom_range(1, 100) <= ready_percent);
     if (fc_req_valid && fc_req_ready) begin
       exp_job job;
-      if (!by_src.exists(fc_req_src)) begin
-        error($sformatf("fc request from unknown address %h", fc_req_src));
-        return;
+      int index;
+      bit fields_ok;
+      int half_words;
+      if (fc_req_src_ks) begin
+        int owner;
+        owner = (int'(fc_req_src) - KS_SCRATCH_BASE) / KS_SCRATCH_WORDS;
+        if (int'(fc_req_src) < KS_SCRATCH_BASE || owner >= CONTEXTS || ctx_job[owner] == null) begin
+          error($sformatf("fc request from key store address %h", fc_req_src));
+          return;
+        end
+        job = ctx_job[owner];
+      end else begin
+        if (!by_src.exists(fc_req_src)) begin
+          error($sformatf("fc request from unknown address %h", fc_req_src));
+          return;
+        end
+        job = by_src[fc_req_src];
       end
-      job = by_src[fc_req_src];
-      if (fc_req_vec != VEC_W'(job.ctx * CTX_VECS) || fc_req_rs != RS_W'(fc_req_vec) ||
-          fc_req_src_ks || !fc_req_cmp || fc_req_words != job.words ||
-          fc_req_class != job.class_value ||
-          fc_req_cmp_addr != KS_ADDR_W'(job.bank * KS_BANK_WORDS + KS_N))
-        error($sformatf("job %0d: forward conversion fields", job.id));
+      index = job.conversions;
+      half_words = int'(job.words) / 2;
+      fields_ok = (fc_req_rs == RS_W'(fc_req_vec)) &&
+          (int'(fc_req_vec) / CTX_VECS == job.ctx) && (fc_req_cmp == (index == 0)) &&
+          (fc_req_src_ks == (index >= 3)) && (fc_req_clear == (index >= 3)) &&
+          (fc_req_cmp_addr == KS_ADDR_W'(job.bank * KS_BANK_WORDS + KS_N));
+      case (index)
+        0: begin
+          fields_ok &= (fc_req_src == job.src) && (fc_req_words == job.words) &&
+              (fc_req_class == job.class_value);
+          if (job.op != OP_RSA_PRIVATE) fields_ok &= (fc_req_vec == VEC_W'(job.ctx * CTX_VECS));
+        end
+        1, 2:
+        fields_ok &= (job.op == OP_RSA_PRIVATE) &&
+            (fc_req_src == job.src + ((index == 2) ? job.words * 4 : 0)) &&
+            (int'(fc_req_words) == half_words) && (fc_req_class == job.prime_class);
+        3:
+        fields_ok &= (int'(fc_req_src) == scratch_base(
+            job.ctx
+        ) + KS_SCRATCH_H) && (int'(fc_req_words) == half_words) &&
+            (fc_req_class == job.class_value);
+        4:
+        fields_ok &= (int'(fc_req_src) == scratch_base(
+            job.ctx
+        ) + KS_SCRATCH_A) && (int'(fc_req_words) == half_words + 1) &&
+            (fc_req_class == job.class_value);
+        default: fields_ok = 0;
+      endcase
+      if (index == 3 && job.sink_writes != 2) fields_ok = 0;
+      if (!fields_ok) error($sformatf("job %0d: forward conversion %0d fields", job.id, index));
       if (ctx_job[job.ctx] != job)
         error($sformatf("job %0d: fc request of a finished job", job.id));
+      if (index >= 1 && index <= 2 && job.products != 0)
+        error($sformatf("job %0d: operand conversion after a product", job.id));
+      if (index >= 3) begin
+        for (int t = 0; t < JOB_SLOTS; t++)
+        if (slot[t].busy && slot[t].job == job)
+          error($sformatf("job %0d: scratch conversion with products in flight", job.id));
+        job.clear_reads++;
+      end
       fc_active = 1;
       fc_job = job;
       fc_vec = int'(fc_req_vec);
+      fc_index = index;
       fc_left = $urandom_range(fc_latency_min, fc_latency_max);
       job.fc_seen = 1;
+      if (index < 5) job.fc_vec[index] = fc_vec;
+      job.fc_trace.push_back(cycle - job.start_cycle);
+      job.conversions++;
     end
   endtask
 
+  // Reverse conversions: for a private job a_q exactly and h modulo p into
+  // the scratch area, then the result.
   task automatic reverse_converter();
     rc_done = 1'b0;
     rc_bus_error = 1'b0;
     if (rc_active) begin
       if (rc_abort) begin
         if (!rc_job.aborted) error($sformatf("job %0d: rc_abort without an abort", rc_job.id));
+        if (rc_index != 2) error($sformatf("job %0d: rc_abort of a scratch conversion", rc_job.id));
         rc_job.rc_abort_seen = 1;
         if (rc_left > 2) rc_left = 2;
       end
       rc_left--;
       if (rc_left <= 0) begin
         rc_active = 0;
-        rc_done = 1'b1;
-        rc_job.rc_done_cycle = cycle;
-        rc_bus_error = rc_job.rc_error;
-        if (!rc_job.rc_abort_seen && !rc_job.rc_error) begin
-          if (!vec_valid[rc_vec]) error($sformatf("job %0d: rc of an unwritten vector", rc_job.id));
-          rc_job.result = vec_value[rc_vec];
-          rc_job.result_written = 1;
+        rc_done   = 1'b1;
+        if (!vec_valid[rc_vec]) error($sformatf("job %0d: rc of an unwritten vector", rc_job.id));
+        if (rc_index == 2) begin
+          rc_job.rc_done_cycle = cycle;
+          rc_bus_error = rc_job.rc_error;
+          if (!rc_job.rc_abort_seen && !rc_job.rc_error) begin
+            rc_job.result = mod_n(wide_t'(vec_value[rc_vec]), bank_n[rc_job.bank]);
+            rc_job.result_written = 1;
+          end
+        end else if (rc_index == 0) begin
+          int words;
+          words = int'(rc_job.words) / 2 + 1;
+          if (vec_value[rc_vec] >> (64 * words) != 0)
+            error($sformatf("job %0d: exact conversion does not fit", rc_job.id));
+          ks_write(scratch_base(rc_job.ctx) + KS_SCRATCH_A, vec_value[rc_vec], words);
+        end else begin
+          ks_write(scratch_base(rc_job.ctx) + KS_SCRATCH_H, mod_n(
+                   wide_t'(vec_value[rc_vec]), bank_key[rc_job.bank].p), int'(rc_job.words) / 2);
         end
       end
     end else if (rc_abort && !rc_req_valid) error("rc_abort while no reverse conversion runs");
     rc_req_ready = !rc_active && ($urandom_range(1, 100) <= ready_percent);
     if (rc_req_valid && rc_req_ready) begin
       exp_job job;
-      if (!by_dst.exists(rc_req_dst)) begin
-        error($sformatf("rc request to unknown address %h", rc_req_dst));
-        return;
+      int index;
+      bit fields_ok;
+      int half_words;
+      int base;
+      if (rc_req_sink_ks) begin
+        int owner;
+        owner = (int'(rc_req_dst) - KS_SCRATCH_BASE) / KS_SCRATCH_WORDS;
+        if (int'(rc_req_dst) < KS_SCRATCH_BASE || owner >= CONTEXTS || ctx_job[owner] == null) begin
+          error($sformatf("rc request to key store address %h", rc_req_dst));
+          return;
+        end
+        job = ctx_job[owner];
+      end else begin
+        if (!by_dst.exists(rc_req_dst)) begin
+          error($sformatf("rc request to unknown address %h", rc_req_dst));
+          return;
+        end
+        job = by_dst[rc_req_dst];
       end
-      job = by_dst[rc_req_dst];
-      if (rc_req_vec != VEC_W'(job.ctx * CTX_VECS + 5) || rc_req_words != job.words ||
-          rc_req_class != job.class_value ||
-          rc_req_n_addr != KS_ADDR_W'(job.bank * KS_BANK_WORDS + KS_N))
-        error($sformatf("job %0d: reverse conversion fields", job.id));
+      index = (job.op == OP_RSA_PRIVATE) ? job.reversals : 2;
+      half_words = int'(job.words) / 2;
+      base = job.bank * KS_BANK_WORDS;
+      fields_ok = (int'(rc_req_vec) / CTX_VECS == job.ctx);
+      case (index)
+        0:
+        fields_ok &= rc_req_sink_ks && rc_req_exact && (rc_req_class == job.prime_class) &&
+            (int'(rc_req_words) == half_words + 1) &&
+            (int'(rc_req_dst) == scratch_base(
+            job.ctx
+        ) + KS_SCRATCH_A);
+        1:
+        fields_ok &= rc_req_sink_ks && !rc_req_exact && (rc_req_class == job.prime_class) &&
+            (int'(rc_req_words) == half_words) && (int'(rc_req_n_addr) == base + KS_P) &&
+            (int'(rc_req_dst) == scratch_base(
+            job.ctx
+        ) + KS_SCRATCH_H);
+        2: begin
+          fields_ok &= !rc_req_sink_ks && !rc_req_exact && (rc_req_words == job.words) &&
+              (rc_req_class == job.class_value) && (int'(rc_req_n_addr) == base + KS_N) &&
+              (rc_req_dst == job.dst);
+          if (job.op != OP_RSA_PRIVATE) fields_ok &= (rc_req_vec == VEC_W'(job.ctx * CTX_VECS + 5));
+        end
+        default: fields_ok = 0;
+      endcase
+      if (!fields_ok) error($sformatf("job %0d: reverse conversion %0d fields", job.id, index));
       if (ctx_job[job.ctx] != job)
         error($sformatf("job %0d: rc request of a finished job", job.id));
+      for (int t = 0; t < JOB_SLOTS; t++)
+      if (slot[t].busy && slot[t].job == job)
+        error($sformatf("job %0d: reverse conversion with products in flight", job.id));
+      if (index == 2 && job.op == OP_RSA_PRIVATE && (!job.verify_seen || job.verify_failed))
+        error($sformatf("job %0d: result written without a passed verify", job.id));
       rc_active = 1;
       rc_job = job;
       rc_vec = int'(rc_req_vec);
+      rc_index = index;
       rc_left = $urandom_range(rc_latency_min, rc_latency_max);
-      job.rc_seen = 1;
-      job.rc_accept_cycle = cycle;
+      if (index < 3) job.rc_vec[index] = rc_vec;
+      job.rc_trace.push_back(cycle - job.start_cycle);
+      job.reversals++;
+      if (index < 2) job.sink_writes++;
+      else begin
+        job.rc_seen = 1;
+        job.rc_accept_cycle = cycle;
+      end
+    end
+  endtask
+
+  // Key store reads of dp and dq. The data comes exactly three cycles after
+  // the accept, as from the key store.
+  task automatic key_store();
+    ks_rsp_valid = 1'b0;
+    if (ks_due.size() != 0 && ks_due[0] == cycle) begin
+      void'(ks_due.pop_front());
+      ks_rsp_valid = 1'b1;
+      ks_rsp_data  = ks_read(ks_due_address.pop_front(), 1, 0);
+    end
+    ks_req_ready = ($urandom_range(1, 100) <= ks_ready_percent);
+    if (ks_req_valid && ks_req_ready) begin
+      exp_job job;
+      int bank;
+      int pair;
+      int want;
+      bank = int'(ks_req_addr) / KS_BANK_WORDS;
+      job  = (bank < BANKS) ? ctx_job[bank/2] : null;
+      if (job == null || job.bank != bank || job.op != OP_RSA_PRIVATE) begin
+        error($sformatf("key store read at %h without a private job on its bank", ks_req_addr));
+      end else begin
+        pair = job.ks_reads / 2;
+        want = bank * KS_BANK_WORDS + ((job.ks_reads % 2 == 0) ? KS_DP : KS_DQ) +
+            int'(job.words) / 2 - 1 - pair;
+        if (int'(ks_req_addr) != want || pair >= int'(job.words) / 2)
+          error($sformatf(
+                "job %0d: key store read %0d at %h, expected %h",
+                job.id,
+                job.ks_reads,
+                ks_req_addr,
+                want
+                ));
+        job.ks_reads++;
+        job.ks_trace.push_back(cycle - job.start_cycle);
+      end
+      ks_due.push_back(cycle + 3);
+      ks_due_address.push_back(int'(ks_req_addr));
     end
   endtask
 
@@ -827,6 +1576,7 @@ module tb_sjp_expctl;
     prod_latency_min = 1;
     prod_latency_max = 60;
     ready_percent = 60;
+    ks_ready_percent = 50;
   endtask
 
   task automatic set_fixed_timing();
@@ -837,6 +1587,7 @@ module tb_sjp_expctl;
     prod_latency_min = 25;
     prod_latency_max = 25;
     ready_percent = 100;
+    ks_ready_percent = 100;
   endtask
 
   // Two jobs that differ only in the bits of e must request the same
@@ -864,6 +1615,142 @@ module tb_sjp_expctl;
           "ebits %0d: product timing depends on the bits of e (%h, %h)", ebits, first.e, second.e));
   endtask
 
+  // Two private jobs on banks of one key that differ in dp and dq must
+  // request the same products, conversions and key store reads at the same
+  // cycles after their start, up to the verify result.
+  task automatic private_timing_pair(int key_index, int bits, int second_form, string name);
+    exp_job first;
+    exp_job second;
+    bit same;
+    make_private_bank(0, key_index, bits, 0, 0);
+    make_private_bank(1, key_index, bits, second_form, second_form);
+    bank_rbits[1] = bank_rbits[0];
+    bank_r2[1] = bank_r2[0];
+    bank_prime_rbits[1] = bank_prime_rbits[0];
+    check(bank_dp[1] != bank_dp[0] && bank_dq[1] != bank_dq[0], $sformatf(
+          "%s: the exponents do not differ", name));
+    first = new_private_job(0, 0);
+    second = new_private_job(1, 0);
+    second.x = first.x;
+    latency_by_index = 1;
+    queue_job(first);
+    run_all(name);
+    queue_job(second);
+    run_all(name);
+    latency_by_index = 0;
+    same = (first.trace.size() == second.trace.size()) && (first.ks_trace == second.ks_trace) &&
+        (first.fc_trace == second.fc_trace) && (first.verify_done_cycle == second.verify_done_cycle);
+    for (int i = 0; i < 2; i++) begin
+      if (first.rc_trace.size() <= i || second.rc_trace.size() <= i ||
+          first.rc_trace[i] != second.rc_trace[i])
+        same = 0;
+    end
+    if (same) begin
+      for (int i = 0; i < first.trace.size(); i++) begin
+        if (first.trace[i] != second.trace[i]) same = 0;
+      end
+    end
+    if (second_form != 2 && first.done_cycle - first.start_cycle !=
+        second.done_cycle - second.start_cycle)
+      same = 0;
+    check(same, $sformatf("%s: timing depends on dp and dq", name));
+    check(first.status == ST_OK && second.status == ((second_form == 2) ? ST_VERIFY_FAIL : ST_OK),
+          $sformatf("%s: statuses %0d %0d", name, first.status, second.status));
+    $display("%s: S = %0d, %0d products, %0d cycles, %0d key store reads", name, bits,
+             first.products, first.done_cycle - first.start_cycle, first.ks_reads);
+  endtask
+
+  // One private job of each kind of ending on a bank
+  task automatic private_directed(int bank, string name);
+    exp_job job;
+    int garner;
+    int ladder;
+
+    // sequence and result, with the key's own test message
+    job = new_private_job(bank, 1);
+    queue_job(job);
+    run_all(name);
+    check(job.status == ST_OK, $sformatf("%s: test message status %0d", name, job.status));
+
+    // input range and bus errors on each operand read and on the result
+    job   = new_private_job(bank, 0);
+    job.x = bank_n[bank] + 1;
+    queue_job(job);
+    for (int k = 0; k < 3; k++) begin
+      job = new_private_job(bank, 0);
+      job.fc_error_at = k;
+      queue_job(job);
+    end
+    job = new_private_job(bank, 0);
+    job.rc_error = 1;
+    queue_job(job);
+
+    // a failed verify reported by the sequencer writes nothing
+    job = new_private_job(bank, 0);
+    job.force_fail = 1;
+    queue_job(job);
+    run_all(name);
+
+    // aborts before, during and after the scratch stage
+    ladder = 4 + 4 * bank_bits[bank] / 2;
+    garner = ladder;
+    for (int k = 0; k < 11; k++) begin
+      job = new_private_job(bank, 0);
+      case (k)
+        0: begin
+          job.abort_plan  = ABORT_DELAY;
+          job.abort_value = 1;
+        end
+        1: begin
+          job.abort_plan  = ABORT_AT_FC;
+          job.abort_value = 60;
+        end
+        2: begin
+          job.abort_plan  = ABORT_AT_PRODUCT;
+          job.abort_value = 3;
+        end
+        3: begin
+          job.abort_plan  = ABORT_AT_PRODUCT;
+          job.abort_value = ladder / 2;
+        end
+        4: begin
+          job.abort_plan  = ABORT_AT_PRODUCT;
+          job.abort_value = garner + 1;
+        end
+        5: begin
+          job.abort_plan  = ABORT_AT_SINK;
+          job.abort_value = 0;
+        end
+        6: begin
+          job.abort_plan  = ABORT_AT_SINK;
+          job.abort_value = 1;
+        end
+        7: begin
+          job.abort_plan  = ABORT_AT_CLEAR;
+          job.abort_value = 0;
+        end
+        8: begin
+          job.abort_plan  = ABORT_AT_CLEAR;
+          job.abort_value = 1;
+        end
+        9: begin
+          job.abort_plan  = ABORT_AT_PRODUCT;
+          job.abort_value = garner + 8;
+        end
+        default: begin
+          job.abort_plan  = ABORT_AT_RC;
+          job.abort_value = 0;
+        end
+      endcase
+      queue_job(job);
+      run_all(name);
+      check(job.status == ST_ABORTED, $sformatf("%s: abort plan %0d status %0d", name, k, job.status
+            ));
+      check((k >= 5) == (job.sink_writes == 2), $sformatf(
+            "%s: abort plan %0d ran %0d scratch conversions", name, k, job.sink_writes));
+    end
+  endtask
+
   initial begin
     int seed;
     exp_job job;
@@ -878,6 +1765,7 @@ module tb_sjp_expctl;
     job_valid = '0;
     job_op = '0;
     job_bank = '0;
+    job_private = '0;
     job_src = '0;
     job_dst = '0;
     job_words = '0;
@@ -887,6 +1775,7 @@ module tb_sjp_expctl;
     job_abort = '0;
     prod_ready = '0;
     prod_done = '0;
+    prod_fail = '0;
     fc_req_ready = 1'b0;
     fc_done = 1'b0;
     fc_below = 1'b0;
@@ -894,16 +1783,17 @@ module tb_sjp_expctl;
     rc_req_ready = 1'b0;
     rc_done = 1'b0;
     rc_bus_error = 1'b0;
+    ks_req_ready = 1'b0;
+    ks_rsp_valid = 1'b0;
+    ks_rsp_data = '0;
     prev_hold = '0;
+    latency_by_index = 0;
     grant_age = 0;
     abort_driven = '0;
     lane_pointer = 0;
-    for (int c = 0; c < CONTEXTS; c++) begin
-      done_pending[c] = 0;
-      abort_age[c] = 0;
-    end
-    for (int b = 0; b < BANKS; b++) make_bank(b, $urandom_range(8, MODEL_W));
-    make_bank(1, MODEL_W);
+    for (int c = 0; c < CONTEXTS; c++) abort_age[c] = 0;
+    for (int b = 0; b < BANKS; b++) make_bank(b, $urandom_range(8, PUBLIC_W));
+    make_bank(1, PUBLIC_W);
     set_random_timing();
     repeat (5) @(posedge clk);
     @(negedge clk);
@@ -927,7 +1817,7 @@ module tb_sjp_expctl;
     queue_job(job);
     run_all("directed exponents");
 
-    // range and bus errors
+    // range and bus errors, an unknown opcode, and RSA_PRIVATE on a public key
     job   = new_job(0, 17, 64'h1_0001);
     job.x = bank_n[job.bank];
     queue_job(job);
@@ -946,6 +1836,9 @@ module tb_sjp_expctl;
     queue_job(job);
     job = new_job(0, 3, 64'h5);
     job.op = OP_RSA_PRIVATE;
+    queue_job(job);
+    job = new_job(1, 3, 64'h5);
+    job.op = 4'd9;
     queue_job(job);
     job = new_job(0, 3, 64'h5);
     queue_job(job);
@@ -1050,6 +1943,66 @@ module tb_sjp_expctl;
       run_all("random");
     end
 
+    // private keys of the test vectors: 1,024 and 2,048 bits
+    load_key("dv/tests/cases/rsa_1024.txt");
+    load_key("dv/tests/cases/rsa_2048.txt");
+    if (keys.size() == 2) begin
+      // product sequence, conversions and key store reads at S = 1,024 and
+      // 2,048, and S = 4,096 in the large build
+      set_fixed_timing();
+      private_timing_pair(0, 1024, 2, "private 1024, wrong dp and dq");
+      private_timing_pair(1, 2048, 2, "private 2048, wrong dp and dq");
+      private_timing_pair(0, 2048, 1, "private 1024 key at 2048, equivalent dp and dq");
+      if (MAX_BITS >= 4096)
+        private_timing_pair(1, 4096, 1, "private 2048 key at 4096, equivalent dp and dq");
+
+      // every ending of a private job, with random stand-in timing
+      set_random_timing();
+      make_private_bank(2, 0, 1024, 0, 0);
+      private_directed(2, "private directed");
+
+      // a wrong dp fails the verify and writes nothing
+      make_private_bank(3, 0, 1536, 2, 0);
+      job = new_private_job(3, 1);
+      queue_job(job);
+      run_all("wrong dp");
+      check(job.status == ST_VERIFY_FAIL, $sformatf("wrong dp: status %0d", job.status));
+
+      // RSA_PRIVATE on a public key: NO_KEY without any read
+      make_bank(4, PUBLIC_W);
+      job = new_job(2, 17, 64'h1_0001);
+      job.bank = 4;
+      job.op = OP_RSA_PRIVATE;
+      queue_job(job);
+      run_all("no key");
+
+      // private jobs next to public traffic on every context
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (c % 2 == 1) begin
+          int key_index;
+          key_index = (c / 2) % 2;
+          make_private_bank(2 * c, key_index,
+                            keys[key_index].bits + ((keys[key_index].bits < MAX_BITS) ? 512 : 0), 0,
+                            0);
+        end
+      end
+      for (int round = 0; round < 2; round++) begin
+        for (int c = 0; c < CONTEXTS; c++) begin
+          if (c % 2 == 1 && c < 8) begin
+            job = new_private_job(2 * c, round == 0);
+            if ($urandom_range(0, 3) == 0) begin
+              job.abort_plan  = ABORT_DELAY;
+              job.abort_value = $urandom_range(100, 60000);
+            end
+            queue_job(job);
+          end else begin
+            for (int i = 0; i < 3; i++) queue_job(random_job(c));
+          end
+        end
+        run_all("private and public traffic");
+      end
+    end
+
     // every queued job must have finished
     foreach (jobs[i]) begin
       if (!jobs[i].finished) error($sformatf("job %0d never finished", jobs[i].id));
@@ -1066,7 +2019,8 @@ module tb_sjp_expctl;
       $display("jobs %0d: OK %0d, ABORTED %0d (%0d in reverse conversion), INPUT_RANGE %0d,",
                jobs.size(), status_count[ST_OK], status_count[ST_ABORTED], rc_stopped,
                status_count[ST_INPUT_RANGE]);
-      $display("  BUS_ERROR %0d, BAD_COMMAND %0d, cycles %0d", status_count[ST_BUS_ERROR],
+      $display("  NO_KEY %0d, VERIFY_FAIL %0d, BUS_ERROR %0d, BAD_COMMAND %0d, cycles %0d",
+               status_count[ST_NO_KEY], status_count[ST_VERIFY_FAIL], status_count[ST_BUS_ERROR],
                status_count[ST_BAD_COMMAND], cycle);
     end
     $display("%0d passed, %0d failed", passed, failed);
