@@ -9,24 +9,96 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 work=$(realpath -m "${3:-$root/build/syn}")
 shift $(($# < 3 ? $# : 3))
 mkdir -p "$work"
+jobs=${NUM_CORES:-3}
 
 flow=(make --no-print-directory -C "$work" -f "$FLOW_HOME/Makefile"
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" DESIGN="$top" SIZE="$size" "$@")
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" SIZE="$size" "$@")
+results=$work/results/ihp-sg13g2
+
+# Units of the whole block, largest first
+# Yosys runs on one core, and the block is too large for one run, so every
+# unit below is synthesized in a run of its own and the top in one more, with
+# those units left as black boxes. A last run joins the netlists. Each unit
+# sees the build parameters of the top and nothing else. The top alone is
+# small and is synthesized flat, because the size estimate that decides which
+# modules keep their hierarchy stops at a black box.
+units=()
+if [[ $top == sjp_top ]]; then
+  units=(sjp_lane_array sjp_ctxmgr sjp_fwdconv sjp_expctl sjp_keysetup sjp_seq sjp_revconv
+    sjp_host sjp_axi_master sjp_keystore)
+fi
 
 # synthesis
-"${flow[@]}" synth
+if ((${#units[@]} == 0)); then
+  "${flow[@]}" DESIGN="$top" NUM_CORES="$jobs" synth
+else
+  part() {
+    local unit=$1 variant=base
+    shift
+    if [[ $unit == "$top" ]]; then
+      variant=glue
+      set -- "$@" FLOW_VARIANT=glue SYNTH_BLACKBOXES="$units_list" SYNTH_HIERARCHICAL=0
+    fi
+    if "$@" DESIGN="$unit" NUM_CORES=1 "$results/${unit}_$size/$variant/1_2_yosys.v" \
+      >"$work/synth_$unit.log" 2>&1; then
+      echo "synth: $unit done"
+    else
+      echo "synth: $unit failed, see $work/synth_$unit.log" >&2
+      return 1
+    fi
+  }
+  export -f part
+  export top size work results
+  export units_list="${units[*]}"
+  printf '%s\n' "${units[@]:0:3}" "$top" "${units[@]:3}" |
+    xargs -P "$jobs" -I{} bash -c 'part "$@"' _ {} "${flow[@]}"
+
+  netlists=("$results/${top}_$size/glue/1_2_yosys.v")
+  for unit in "${units[@]}"; do
+    netlists+=("$results/${unit}_$size/base/1_2_yosys.v")
+  done
+  "${flow[@]}" DESIGN="$top" NUM_CORES="$jobs" SYNTH_NETLIST_FILES="${netlists[*]}" synth
+fi
 
 # timing after synthesis
 # Recovery and removal checks wait for placement, because the reset net is
 # still one unbuffered net here and its slew says nothing about the layout.
 report=$work/reports/ihp-sg13g2/${top}_${size}/base/synth_timing.rpt
+paths=$work/reports/ihp-sg13g2/${top}_${size}/base/synth_paths.rpt
 script=$work/synth_timing_${top}_${size}.tcl
-rm -f "$report"
+rm -f "$report" "$paths"
 cat >"$script" <<EOF
 source \$::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 set sta_recovery_removal_checks_enabled 0
 set report [open $report w]
+
+# area and cells
+set cells 0
+set macros 0
+set cell_area 0
+set macro_area 0
+set block [ord::get_db_block]
+foreach inst [\$block getInsts] {
+  set master [\$inst getMaster]
+  set area [expr {[\$master getWidth] * [\$master getHeight]}]
+  if {[\$master isBlock]} {
+    incr macros
+    set macro_area [expr {\$macro_area + \$area}]
+  } else {
+    incr cells
+    set cell_area [expr {\$cell_area + \$area}]
+  }
+}
+set dbu [expr {double([\$block getDbUnitsPerMicron])}]
+puts \$report "== standard cells"
+puts \$report \$cells
+puts \$report "== standard cell area um2"
+puts \$report [format "%.0f" [expr {\$cell_area / \$dbu / \$dbu}]]
+puts \$report "== SRAM macros"
+puts \$report \$macros
+puts \$report "== SRAM macro area um2"
+puts \$report [format "%.0f" [expr {\$macro_area / \$dbu / \$dbu}]]
 
 foreach {corner check} {slow max fast min} {
   set slack [worst_slack -corner \$corner -\$check]
@@ -37,43 +109,107 @@ foreach {corner check} {slow max fast min} {
 # High-fanout nets leave synthesis unbuffered. We buffer them here, as the flow
 # does after placement, so the paths below are the logic's own.
 repair_design
-foreach {corner check} {slow max fast min} {
+foreach {corner check} {slow max fast min slow min} {
   set slack [worst_slack -corner \$corner -\$check]
   puts \$report "== worst \$check slack \$corner"
   puts \$report [format "%.3f" \$slack]
 }
-puts \$report "== failing setup endpoints"
+puts \$report "== failing setup endpoints, both corners"
 puts \$report [sta::endpoint_violation_count max]
+puts \$report "== failing hold endpoints, both corners"
+puts \$report [sta::endpoint_violation_count min]
+
+# endpoints by unit and kind, with their count and worst slack
+proc endpoints_by_unit {check corner slack_max} {
+  array set count {}
+  array set worst {}
+  foreach path_end [find_timing_paths -path_delay \$check -corner \$corner \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max \$slack_max] {
+    set path [\$path_end path]
+    set pin [\$path pin]
+    set name [get_full_name \$pin]
+    if {[\$pin is_top_level_port]} {
+      set key "ports port"
+    } else {
+      regexp {^[^/.]+} \$name unit
+      set kind register
+      if {[string match RM_* [get_property [\$pin instance] ref_name]]} {
+        set kind macro
+      }
+      set key "\$unit \$kind"
+    }
+    set slack [sta::time_sta_ui [\$path slack]]
+    if {![info exists count(\$key)]} {
+      set count(\$key) 0
+      set worst(\$key) \$slack
+    }
+    incr count(\$key)
+    set worst(\$key) [expr {min(\$worst(\$key), \$slack)}]
+  }
+  set lines [list "unit kind endpoints worst"]
+  foreach key [lsort [array names count]] {
+    lappend lines [format "%s %d %.3f" \$key \$count(\$key) \$worst(\$key)]
+  }
+  return [join \$lines "\\n"]
+}
+puts \$report "== failing setup endpoints by unit at slow"
+puts \$report [endpoints_by_unit max slow 0]
+puts \$report "== setup endpoints under 1 ns of slack by unit at slow"
+puts \$report [endpoints_by_unit max slow 1.0]
+puts \$report "== failing hold endpoints by unit at fast"
+puts \$report [endpoints_by_unit min fast 0]
+puts \$report "== failing hold endpoints by unit at slow"
+puts \$report [endpoints_by_unit min slow 0]
+
+# worst setup paths, one per endpoint, with the cells on each
+puts \$report "== worst setup paths"
+puts \$report "slack start end cells"
+foreach path_end [find_timing_paths -path_delay max -corner slow -group_path_count 50 \
+  -endpoint_path_count 1 -sort_by_slack] {
+  set path [\$path_end path]
+  set start [[\$path start_path] pin]
+  set depth 0
+  foreach pin [\$path pins] {
+    if {\$pin != \$start && [\$pin is_driver]} {
+      incr depth
+    }
+  }
+  puts \$report [format "%.3f %s %s %d" [sta::time_sta_ui [\$path slack]] \
+    [get_full_name \$start] [get_full_name [\$path pin]] \$depth]
+}
 close \$report
 
-report_checks -path_delay max -corner slow -group_path_count 30 -endpoint_path_count 1 \
-  -format summary >> $report
-report_checks -path_delay max -corner slow -group_path_count 5 \
-  -fields {fanout cap slew} -digits 3 >> $report
-report_checks -path_delay min -corner fast -digits 3 >> $report
+report_checks -path_delay max -corner slow -group_path_count 10 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 3 > $paths
+report_checks -path_delay min -corner fast -group_path_count 5 -digits 3 >> $paths
 EOF
-"${flow[@]}" run RUN_SCRIPT="$script" RUN_LOG_NAME_STEM=1_3_synth_timing
+"${flow[@]}" DESIGN="$top" NUM_CORES="$jobs" run RUN_SCRIPT="$script" \
+  RUN_LOG_NAME_STEM=1_3_synth_timing
 
 # every section present
-stat=$work/reports/ihp-sg13g2/${top}_${size}/base/synth_stat.txt
-for section in "worst max slack slow unbuffered" "worst max slack slow" "worst min slack fast" \
-  "failing setup endpoints"; do
+for section in "standard cell area um2" "SRAM macros" "worst max slack slow unbuffered" \
+  "worst max slack slow" "worst min slack fast" "failing setup endpoints, both corners" \
+  "failing setup endpoints by unit at slow" "failing hold endpoints by unit at fast" \
+  "worst setup paths"; do
   grep -qxF "== $section" "$report" || {
     echo "synth: section '$section' missing from $report" >&2
     exit 1
   }
 done
-grep -q "^Startpoint" "$report" && grep -q "^Endpoint" "$report" || {
-  echo "synth: no timing paths in $report" >&2
-  exit 1
-}
-grep -q "Chip area" "$stat" || {
-  echo "synth: no area in $stat" >&2
+grep -q "^Startpoint" "$paths" && grep -q "^Endpoint" "$paths" || {
+  echo "synth: no timing paths in $paths" >&2
   exit 1
 }
 
-echo "synth $top ($size): $(grep -m1 'Chip area' "$stat" | sed 's/^ *//')"
-echo "synth $top ($size): worst setup slack at slow $(sed -n '/worst max slack slow$/{n;p}' "$report") ns" \
-  "($(sed -n '/worst max slack slow unbuffered/{n;p}' "$report") ns before buffering)"
-echo "synth $top ($size): worst hold slack at fast $(sed -n '/worst min slack fast$/{n;p}' "$report") ns"
+value() {
+  sed -n "/^== $1\$/{n;p}" "$report"
+}
+echo "synth $top ($size): $(value "standard cells") cells in $(value "standard cell area um2") um2," \
+  "$(value "SRAM macros") SRAM macros in $(value "SRAM macro area um2") um2"
+echo "synth $top ($size): worst setup slack at slow $(value "worst max slack slow") ns" \
+  "($(value "worst max slack slow unbuffered") ns before buffering)," \
+  "$(value "failing setup endpoints, both corners") failing endpoints"
+echo "synth $top ($size): worst hold slack at fast $(value "worst min slack fast") ns," \
+  "at slow $(value "worst min slack slow") ns," \
+  "$(value "failing hold endpoints, both corners") failing endpoints"
 echo "synth $top ($size): report in $report"
