@@ -3,6 +3,7 @@
 
 import argparse
 import hashlib
+import math
 import os
 import random
 
@@ -78,30 +79,43 @@ def montgomery_m(bits, lanes, moduli):
 
 # The package draws keys from the operating system only, so the primes come
 # from a seeded generator and the key objects are built from their numbers.
-def seeded_key(bits, seed):
+def seeded_primes(bits, e, seed):
     rng = random.Random(seed)
     half = bits // 2
     while True:
         primes = []
         while len(primes) < 2:
             cand = rng.getrandbits(half) | (3 << (half - 2)) | 1
-            if (cand - 1) % E and is_probable_prime(cand, rng):
+            if math.gcd(e, cand - 1) == 1 and is_probable_prime(cand, rng):
                 primes.append(cand)
         p, q = max(primes), min(primes)
-        n = p * q
-        if p != q and n.bit_length() == bits:
-            break
-    d = pow(E, -1, (p - 1) * (q - 1))
-    numbers = rsa.RSAPrivateNumbers(
+        if p != q and (p * q).bit_length() == bits:
+            return p, q
+
+
+# The two largest primes of S/2 bits that suit e, so N is at the top of its size
+def top_primes(bits, e):
+    rng = random.Random(bits)
+    primes = []
+    cand = 2**(bits // 2) - 1
+    while len(primes) < 2:
+        if math.gcd(e, cand - 1) == 1 and is_probable_prime(cand, rng):
+            primes.append(cand)
+        cand -= 2
+    return primes[0], primes[1]
+
+
+def private_numbers(p, q, e):
+    d = pow(e, -1, (p - 1) * (q - 1))
+    return rsa.RSAPrivateNumbers(
         p=p,
         q=q,
         d=d,
         dmp1=rsa.rsa_crt_dmp1(d, p),
         dmq1=rsa.rsa_crt_dmq1(d, q),
         iqmp=rsa.rsa_crt_iqmp(p, q),
-        public_numbers=rsa.RSAPublicNumbers(E, n),
+        public_numbers=rsa.RSAPublicNumbers(e, p * q),
     )
-    return numbers.private_key()
 
 
 def encode_em(message, bits):
@@ -110,6 +124,39 @@ def encode_em(message, bits):
     length = bits // 8
     return int.from_bytes(
         b"\x00\x01" + b"\xff" * (length - len(t) - 3) + b"\x00" + t, "big")
+
+
+def write_case(path, bits, p, q, e, seed, moduli):
+    priv = private_numbers(p, q, e)
+    n, d = p * q, priv.d
+    assert p.bit_length() == q.bit_length() == bits // 2 and n.bit_length() == bits
+    assert priv.iqmp < p and priv.iqmp * q % p == 1
+
+    # The package accepts every corner key, e = 3 and e = 2^64 - 1 included.
+    key = priv.private_key()
+    fields = [("bits", bits), ("n", n), ("e", e), ("d", d), ("p", p), ("q", q),
+              ("dp", priv.dmp1), ("dq", priv.dmq1), ("qinv", priv.iqmp)]
+    for build, (lanes, max_bits) in BUILDS.items():
+        if bits <= max_bits:
+            m = montgomery_m(bits, lanes, moduli)
+            m_p = montgomery_m(bits // 2, lanes, moduli)
+            fields.append(("r2_" + build, m * m % n))
+            fields.append(("r2p_" + build, m_p * m_p % p))
+            fields.append(("r2q_" + build, m_p * m_p % q))
+
+    msg_rng = random.Random(seed + 1)
+    for index in range(2):
+        message = bytes(msg_rng.getrandbits(8) for _ in range(32 + index))
+        em = encode_em(message, bits)
+        sig = int.from_bytes(key.sign(message, padding.PKCS1v15(), hashes.SHA256()), "big")
+        assert pow(sig, e, n) == em and pow(em, d, n) == sig
+        fields.append(("msg%d" % index, int.from_bytes(message, "big")))
+        fields.append(("em%d" % index, em))
+        fields.append(("sig%d" % index, sig))
+
+    with open(path, "w") as out:
+        for name, value in fields:
+            out.write("%s %x\n" % (name, value))
 
 
 def main():
@@ -122,41 +169,18 @@ def main():
 
     for bits in args.sizes:
         seed = 0x534A0000 + bits
-        key = seeded_key(bits, seed)
-        priv = key.private_numbers()
-        pub = priv.public_numbers
-        fields = [
-            ("bits", bits),
-            ("n", pub.n),
-            ("e", pub.e),
-            ("d", priv.d),
-            ("p", priv.p),
-            ("q", priv.q),
-            ("dp", priv.dmp1),
-            ("dq", priv.dmq1),
-            ("qinv", priv.iqmp),
-        ]
-        for build, (lanes, max_bits) in BUILDS.items():
-            if bits <= max_bits:
-                m = montgomery_m(bits, lanes, moduli)
-                fields.append(("r2_" + build, m * m % pub.n))
+        p, q = seeded_primes(bits, E, seed)
+        write_case(os.path.join(args.out, "rsa_%d.txt" % bits), bits, p, q, E, seed, moduli)
 
-        msg_rng = random.Random(seed + 1)
-        for index in range(2):
-            message = bytes(msg_rng.getrandbits(8) for _ in range(32 + index))
-            sig = int.from_bytes(
-                key.sign(message, padding.PKCS1v15(), hashes.SHA256()), "big")
-            em = encode_em(message, bits)
-            assert pow(sig, pub.e, pub.n) == em
-            assert pow(em, priv.d, pub.n) == sig
-            fields.append(("msg%d" % index, int.from_bytes(message, "big")))
-            fields.append(("em%d" % index, em))
-            fields.append(("sig%d" % index, sig))
-
-        path = os.path.join(args.out, "rsa_%d.txt" % bits)
-        with open(path, "w") as out:
-            for name, value in fields:
-                out.write("%s %x\n" % (name, value))
+        # corner keys: N at the top of the size, and e = 3 and e all ones
+        p, q = top_primes(bits, E)
+        write_case(os.path.join(args.out, "rsa_top_%d.txt" % bits), bits, p, q, E, seed, moduli)
+        for name, e in (("e3", 3), ("emax", 2**64 - 1)):
+            if bits in (1024, 2048):
+                seed = 0x534B0000 + bits + e.bit_length()
+                p, q = seeded_primes(bits, e, seed)
+                write_case(os.path.join(args.out, "rsa_%s_%d.txt" % (name, bits)), bits, p, q, e,
+                           seed, moduli)
 
 
 if __name__ == "__main__":

@@ -15,6 +15,7 @@ package sjp_tb_pkg;
 
   typedef logic [BIG_W-1:0] big_t;
   typedef logic [WIDE_W-1:0] wide_t;
+  typedef bit [31:0] limbs_t[BIG_W/32+2];
 
   int unsigned error_count = 0;
   bit debug = 0;
@@ -231,6 +232,117 @@ package sjp_tb_pkg;
       return result;
     endfunction
 
+    // Montgomery product on 32-bit limbs (CIOS), t = a*b*2^(-32s) mod n for
+    // a, b below odd n. Wide SystemVerilog products cost time cubic in the
+    // declared width, which made the CRT model take minutes per job.
+    static function void mont_mul(input limbs_t a, input limbs_t b, input limbs_t n,
+                                  input bit [31:0] n_prime, input int s, output limbs_t t);
+      bit [63:0] acc;
+      bit [31:0] carry;
+      bit [31:0] m;
+      bit borrow;
+      t = '{default: 0};
+      for (int i = 0; i < s; i++) begin
+        carry = 0;
+        for (int j = 0; j < s; j++) begin
+          acc   = 64'(t[j]) + 64'(a[j]) * 64'(b[i]) + 64'(carry);
+          t[j]  = acc[31:0];
+          carry = acc[63:32];
+        end
+        acc = 64'(t[s]) + 64'(carry);
+        t[s] = acc[31:0];
+        t[s+1] = acc[63:32];
+
+        m = t[0] * n_prime;
+        acc = 64'(t[0]) + 64'(m) * 64'(n[0]);
+        carry = acc[63:32];
+        for (int j = 1; j < s; j++) begin
+          acc = 64'(t[j]) + 64'(m) * 64'(n[j]) + 64'(carry);
+          t[j-1] = acc[31:0];
+          carry = acc[63:32];
+        end
+        acc = 64'(t[s]) + 64'(carry);
+        t[s-1] = acc[31:0];
+        t[s] = t[s+1] + acc[63:32];
+        t[s+1] = 0;
+      end
+
+      // one conditional subtraction brings t below n
+      borrow = (t[s] == 0);
+      for (int j = s - 1; j >= 0 && borrow; j--) begin
+        if (t[j] != n[j]) begin
+          borrow = t[j] < n[j];
+          break;
+        end
+        if (j == 0) borrow = 0;
+      end
+      if (!borrow) begin
+        bit [32:0] difference;
+        bit take = 0;
+        for (int j = 0; j <= s; j++) begin
+          difference = 33'(t[j]) - 33'(n[j]) - 33'(take);
+          t[j] = difference[31:0];
+          take = difference[32];
+        end
+      end
+    endfunction
+
+    static function void to_limbs(big_t value, output limbs_t limbs);
+      limbs = '{default: 0};
+      for (int i = 0; i < BIG_W / 32; i++) limbs[i] = value[32*i+:32];
+    endfunction
+
+    static function big_t from_limbs(limbs_t limbs);
+      big_t value = '0;
+      for (int i = 0; i < BIG_W / 32; i++) value[32*i+:32] = limbs[i];
+      return value;
+    endfunction
+
+    // base^exponent mod n for an odd n, with an exponent of up to BIG_W bits
+    static function big_t modexp_big(big_t base, big_t exponent, big_t n);
+      int s = (wide_bits(wide_t'(n)) + 31) / 32;
+      bit [31:0] inverse = 1;
+      limbs_t modulus;
+      limbs_t square;
+      limbs_t x;
+      limbs_t result;
+      limbs_t one;
+      to_limbs(n, modulus);
+      for (int i = 0; i < 5; i++) inverse = inverse * (2 - modulus[0] * inverse);
+      to_limbs(big_mod(wide_t'(1) << (64 * s), n), square);
+      to_limbs(big_mod(wide_t'(base), n), x);
+      to_limbs(1, one);
+      mont_mul(x, square, modulus, -inverse, s, x);
+      mont_mul(one, square, modulus, -inverse, s, result);
+      for (int i = wide_bits(wide_t'(exponent)) - 1; i >= 0; i--) begin
+        mont_mul(result, result, modulus, -inverse, s, result);
+        if (exponent[i]) mont_mul(result, x, modulus, -inverse, s, result);
+      end
+      mont_mul(result, one, modulus, -inverse, s, result);
+      return from_limbs(result);
+    endfunction
+
+    // Garner recombination from the blob's own dp, dq and qinv, so a wrong dp
+    // gives the same wrong value as the hardware's CRT
+    static function big_t crt_power(big_t c, big_t p, big_t q, big_t dp, big_t dq, big_t qinv);
+      big_t m_p = modexp_big(c, dp, p);
+      big_t m_q = modexp_big(c, dq, q);
+      big_t h = mulmod(
+          qinv, big_mod(wide_t'(m_p) + wide_t'(p) - wide_t'(big_mod(wide_t'(m_q), p)), p), p
+      );
+      return m_q + h * q;
+    endfunction
+
+    // Wrappers that keep big_mod out of the test tasks, where the simulator
+    // would expand it at every call and slow the build down
+    function big_t reduce(big_t x, big_t n);
+      return big_mod(wide_t'(x), n);
+    endfunction
+
+    function big_t random_below(big_t n);
+      return big_mod(wide_t'(random_big(wide_bits(wide_t'(n)))), n);
+    endfunction
+
     function big_t r2_of(int bits, big_t n);
       big_t m = big_mod(wide_t'(m_value(bits)), n);
       return mulmod(m, m, n);
@@ -250,13 +362,27 @@ package sjp_tb_pkg;
                             big_t r2);
       if (header_bits % 512 != 0 || header_bits < 1024 || header_bits > max_bits)
         return int'(ST_KEY_INVALID);
-      if (key_type != 0) return int'(ST_KEY_INVALID);
+      if (key_type > 1) return int'(ST_KEY_INVALID);
       if (ebits < 1 || ebits > 64) return int'(ST_KEY_INVALID);
       if ((e >> (ebits - 1)) != 64'd1) return int'(ST_KEY_INVALID);
       if (!n[0] || n <= 1) return int'(ST_KEY_INVALID);
       if (r2 >= n) return int'(ST_KEY_INVALID);
       if (shared_channel(header_bits, n) >= 0) return int'(ST_KEY_INVALID);
       if (r2 != r2_of(header_bits, n)) return int'(ST_KEY_INVALID);
+      return int'(ST_OK);
+    endfunction
+
+    // Further KEY_LOAD checks of a private key, with the primes in the class of S/2 bits
+    function int private_key_status(int bits, big_t n, big_t p, big_t q, big_t qinv, big_t r2p,
+                                    big_t r2q);
+      int half = bits / 2;
+      if (!p[0] || !q[0]) return int'(ST_KEY_INVALID);
+      if ((p >> (half - 1)) != 1 || (q >> (half - 1)) != 1) return int'(ST_KEY_INVALID);
+      if (wide_t'(p) * wide_t'(q) != wide_t'(n)) return int'(ST_KEY_INVALID);
+      if (qinv >= p || r2p >= p || r2q >= q) return int'(ST_KEY_INVALID);
+      if (mulmod(qinv, q, p) != 1) return int'(ST_KEY_INVALID);
+      if (shared_channel(half, p) >= 0 || shared_channel(half, q) >= 0) return int'(ST_KEY_INVALID);
+      if (r2p != r2_of(half, p) || r2q != r2_of(half, q)) return int'(ST_KEY_INVALID);
       return int'(ST_OK);
     endfunction
 
@@ -292,16 +418,43 @@ package sjp_tb_pkg;
     big_t n;
     big_t r2;
     big_t d;
+    big_t p;
+    big_t q;
+    big_t dp;
+    big_t dq;
+    big_t qinv;
+    big_t r2p;
+    big_t r2q;
     big_t em[2];
     big_t sig[2];
     bit has_vectors;
+
+    function new();
+      r2 = '0;
+      d = '0;
+      p = '0;
+      q = '0;
+      dp = '0;
+      dq = '0;
+      qinv = '0;
+      r2p = '0;
+      r2q = '0;
+    endfunction
 
     function int words();
       return bits / 64;
     endfunction
 
+    function int half_words();
+      return bits / 128;
+    endfunction
+
+    function bit is_private();
+      return key_type == int'(KEY_TYPE_PRIVATE);
+    endfunction
+
     function int blob_words();
-      return 2 + 2 * words();
+      return 2 + 2 * words() + (is_private() ? 7 * half_words() : 0);
     endfunction
 
     function logic [63:0] header();
@@ -319,9 +472,38 @@ package sjp_tb_pkg;
       other.n = n;
       other.r2 = r2;
       other.d = d;
+      other.p = p;
+      other.q = q;
+      other.dp = dp;
+      other.dq = dq;
+      other.qinv = qinv;
+      other.r2p = r2p;
+      other.r2q = r2q;
       other.em = em;
       other.sig = sig;
       other.has_vectors = 0;
+      return other;
+    endfunction
+
+    // A public key marked private, with every private field zero
+    function sjp_key marked_private(string new_name);
+      sjp_key other = copy(new_name);
+      other.key_type = int'(KEY_TYPE_PRIVATE);
+      other.p = '0;
+      other.q = '0;
+      other.dp = '0;
+      other.dq = '0;
+      other.qinv = '0;
+      other.r2p = '0;
+      other.r2q = '0;
+      return other;
+    endfunction
+
+    // The same key as a private key blob
+    function sjp_key as_private(string new_name);
+      sjp_key other = copy(new_name);
+      other.key_type = int'(KEY_TYPE_PRIVATE);
+      other.has_vectors = has_vectors;
       return other;
     endfunction
 
@@ -330,8 +512,8 @@ package sjp_tb_pkg;
       return 0;
     endfunction
 
-    // Reads one file written by scripts/gen_vectors.py
-    static function sjp_key from_file(string path, string r2_field);
+    // Reads one file written by scripts/gen_vectors.py, with the R2 values of one build
+    static function sjp_key from_file(string path, string build);
       sjp_key key;
       int fd;
       string field;
@@ -354,7 +536,16 @@ package sjp_tb_pkg;
           "em1": key.em[1] = value;
           "sig0": key.sig[0] = value;
           "sig1": key.sig[1] = value;
-          default: if (field == r2_field) key.r2 = value;
+          "p": key.p = value;
+          "q": key.q = value;
+          "dp": key.dp = value;
+          "dq": key.dq = value;
+          "qinv": key.qinv = value;
+          default: begin
+            if (field == {"r2_", build}) key.r2 = value;
+            if (field == {"r2p_", build}) key.r2p = value;
+            if (field == {"r2q_", build}) key.r2q = value;
+          end
         endcase
       end
       $fclose(fd);
@@ -905,6 +1096,7 @@ package sjp_tb_pkg;
     bit check_untouched;
     big_t result;
     int observed_status = -1;
+    int signature = -1;
     string note;
 
     function logic [31:0] op_word();
@@ -1113,19 +1305,35 @@ package sjp_tb_pkg;
     endfunction
 
     function void load_vectors();
-      string r2_field = (model.lanes >= 32) ? "r2_large" : "r2_small";
-      string dir = "dv/tests/cases";
-      void'($value$plusargs("CASES=%s", dir));
       for (int bits = 1024; bits <= model.max_bits; bits += 512) begin
-        sjp_key key = sjp_key::from_file($sformatf("%s/rsa_%0d.txt", dir, bits), r2_field);
-        if (key == null) begin
-          tb_error($sformatf("no vector file for %0d bits in %s", bits, dir));
-          continue;
-        end
-        if (key.r2 != model.r2_of(bits, key.n))
-          tb_error($sformatf("R2 of %0d-bit vector file differs from the model", bits));
-        keys.push_back(key);
+        sjp_key key = case_key($sformatf("%0d", bits));
+        if (key != null) keys.push_back(key);
       end
+    endfunction
+
+    // Reads dv/tests/cases/rsa_<name>.txt and checks its numbers against the model
+    function sjp_key case_key(string name);
+      string build = (model.lanes >= 32) ? "large" : "small";
+      string dir = "dv/tests/cases";
+      sjp_key key;
+      int half;
+      void'($value$plusargs("CASES=%s", dir));
+      key = sjp_key::from_file($sformatf("%s/rsa_%s.txt", dir, name), build);
+      if (key == null) begin
+        tb_error($sformatf("no vector file rsa_%s.txt in %s", name, dir));
+        return null;
+      end
+      key.name = $sformatf("rsa_%s", name);
+      half = key.bits / 2;
+      if (key.r2 != model.r2_of(key.bits, key.n))
+        tb_error($sformatf("R2 of %s differs from the model", key.name));
+      if (key.r2p != model.r2_of(half, key.p) || key.r2q != model.r2_of(half, key.q))
+        tb_error($sformatf("R2p or R2q of %s differs from the model", key.name));
+      if (model.private_key_status(
+              key.bits, key.n, key.p, key.q, key.qinv, key.r2p, key.r2q
+          ) != int'(ST_OK))
+        tb_error($sformatf("%s fails the model's private key checks", key.name));
+      return key;
     endfunction
 
     function sjp_key key_of(int bits);
@@ -1147,6 +1355,15 @@ package sjp_tb_pkg;
       mem.write_word(addr + 8, key.e);
       mem.write_big(addr + 16, key.n, key.words());
       mem.write_big(addr + 16 + 8 * key.words(), key.r2, key.words());
+      if (key.is_private()) begin
+        big_t fields[7] = '{key.p, key.q, key.dp, key.dq, key.qinv, key.r2p, key.r2q};
+        logic [31:0] base = addr + 16 + 16 * key.words();
+        foreach (fields[f]) begin
+          if (fields[f] >> (64 * key.half_words()) != 0)
+            tb_error($sformatf("%s: private field %0d wider than its blob field", key.name, f));
+          mem.write_big(base + 8 * f * key.half_words(), fields[f], key.half_words());
+        end
+      end
       return addr;
     endfunction
 
@@ -1164,6 +1381,16 @@ package sjp_tb_pkg;
           int status = model.key_status(
               cmd.key.header_bits, cmd.key.key_type, cmd.key.ebits, cmd.key.e, cmd.key.n, cmd.key.r2
           );
+          if (status == int'(ST_OK) && cmd.key.is_private())
+            status = model.private_key_status(
+                cmd.key.header_bits,
+                cmd.key.n,
+                cmd.key.p,
+                cmd.key.q,
+                cmd.key.qinv,
+                cmd.key.r2p,
+                cmd.key.r2q
+            );
           if (cmd.status_mask[ST_BUS_ERROR]) begin
             state.staged = null;
           end else begin
@@ -1196,6 +1423,30 @@ package sjp_tb_pkg;
             cmd.check_result = 1;
             cmd.words = state.active.words();
             cmd.result = model.modexp(cmd.operand, state.active.e, state.active.n);
+          end
+        end
+        OP_RSA_PRIVATE: begin
+          sjp_key key = state.active;
+          if (!state.known) begin
+            cmd.status_mask = 8'(1 << ST_OK) | 8'(1 << ST_NO_KEY) | 8'(1 << ST_INPUT_RANGE) |
+                8'(1 << ST_VERIFY_FAIL);
+          end else if (key == null || !key.is_private()) begin
+            cmd.status_mask = 8'(1 << ST_NO_KEY);
+          end else if (cmd.status_mask[ST_BUS_ERROR]) begin
+            cmd.words = key.words();
+          end else if (cmd.operand >= key.n) begin
+            cmd.status_mask = 8'(1 << ST_INPUT_RANGE);
+            cmd.words = key.words();
+          end else begin
+            big_t m = model.crt_power(cmd.operand, key.p, key.q, key.dp, key.dq, key.qinv);
+            cmd.words = key.words();
+            if (model.modexp(m, key.e, key.n) != cmd.operand) begin
+              cmd.status_mask = 8'(1 << ST_VERIFY_FAIL);
+            end else begin
+              cmd.status_mask = 8'(1 << ST_OK);
+              cmd.check_result = 1;
+              cmd.result = m;
+            end
           end
         end
         default: cmd.status_mask = 8'(1 << ST_BAD_COMMAND);
@@ -1257,6 +1508,66 @@ package sjp_tb_pkg;
       cmd.words = words;
       return cmd;
     endfunction
+
+    function sjp_cmd make_private_job(int context_index, big_t operand, int words);
+      sjp_cmd cmd = make_job(context_index, operand, words);
+      cmd.opcode = int'(OP_RSA_PRIVATE);
+      return cmd;
+    endfunction
+
+    // A private job on EM0 or EM1 of a vector key, whose result must also
+    // equal the package's signature
+    function sjp_cmd make_signing_job(int context_index, sjp_key key, int index);
+      sjp_cmd cmd = make_private_job(context_index, key.em[index], key.words());
+      cmd.key = key;
+      cmd.signature = index;
+      cmd.note = $sformatf("%s em%0d", key.name, index);
+      return cmd;
+    endfunction
+
+    sjp_cmd signing_jobs[$];
+
+    function void track_signature(sjp_cmd cmd);
+      if (cmd.status_mask == 8'(1 << ST_OK) && cmd.result != cmd.key.sig[cmd.signature])
+        tb_error($sformatf(
+                 "%s: the model's CRT result differs from the package's signature", cmd.describe()
+                 ));
+      signing_jobs.push_back(cmd);
+    endfunction
+
+    task push_signing_job(int context_index, sjp_key key, int index);
+      sjp_cmd cmd = make_signing_job(context_index, key, index);
+      push_expect_ok(cmd);
+      track_signature(cmd);
+    endtask
+
+    // Results of the tracked jobs that completed OK against the package's signatures
+    function void check_signatures();
+      foreach (signing_jobs[i]) begin
+        sjp_cmd cmd = signing_jobs[i];
+        if (cmd.observed_status != ST_OK) continue;
+        if (mem.read_big(cmd.dst, cmd.key.words()) != cmd.key.sig[cmd.signature])
+          tb_error($sformatf("%s: result differs from the package's signature", cmd.describe()));
+      end
+      signing_jobs.delete();
+    endfunction
+
+    task wait_operand_read(sjp_cmd cmd, int max_cycles, string what);
+      int waited = 0;
+      while (mem.read_watch_beats < cmd.words && waited < max_cycles) begin
+        repeat (10) @(negedge host.vif.clk);
+        waited += 10;
+      end
+      if (mem.read_watch_beats < cmd.words)
+        tb_error($sformatf(
+                 "%s: %s read %0d of its %0d operand words in %0d cycles",
+                 what,
+                 cmd.describe(),
+                 mem.read_watch_beats,
+                 cmd.words,
+                 max_cycles
+                 ));
+    endtask
 
     task load_and_commit(int context_index, sjp_key key);
       push_expect_ok(make_load(context_index, key));

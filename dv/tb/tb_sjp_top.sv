@@ -180,6 +180,7 @@ module tb_sjp_top;
   `include "tests/sjp_tests.svh"
   `include "tests/sjp_perf_tests.svh"
   `include "tests/sjp_bound_tests.svh"
+  `include "tests/sjp_private_tests.svh"
 
   task automatic run_test(string name);
     int errors_before = error_count;
@@ -221,6 +222,15 @@ module tb_sjp_top;
       "reset_during_job": test_reset_during_job();
       "abort_writeback": test_abort_writeback();
       "modulus_at_bound": test_modulus_at_bound();
+      "rsa_private_sizes": test_rsa_private_sizes();
+      "private_corners": test_private_corners();
+      "verify_fail": test_verify_fail();
+      "private_key_invalid": test_private_key_invalid();
+      "private_commit_abort": test_private_commit_abort();
+      "random_private": test_random_private();
+      "perf_crt_2048": test_perf_crt_2048();
+      "perf_crt_key_setup_loaded": test_perf_crt_key_setup_loaded();
+      "crt_timing": test_crt_timing();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     env.sb.report_left();
@@ -266,7 +276,13 @@ module tb_sjp_top;
         "abort_after_swap",
         "reset_during_job",
         "abort_writeback",
-        "modulus_at_bound"
+        "modulus_at_bound",
+        "rsa_private_sizes",
+        "private_corners",
+        "verify_fail",
+        "private_key_invalid",
+        "private_commit_abort",
+        "random_private"
     };
     int seed = 1;
     longint unsigned limit;

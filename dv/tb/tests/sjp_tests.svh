@@ -5,6 +5,8 @@ localparam int DRAIN_LONG = 4_000_000;
 localparam int READY_LIMIT = 2_000_000;
 
 bit traffic_stop = 0;
+bit traffic_private = 0;
+sjp_key traffic_private_keys[$];
 
 logic [31:0] config_value = 32'(LANES) | (32'(CONTEXTS) << 8) | (32'(MAX_BITS / 64) << 16);
 
@@ -320,10 +322,10 @@ task automatic test_no_key();
   env.drain(DRAIN_LONG);
 endtask
 
-// BAD_COMMAND, RSA_PRIVATE in this release, and context numbers taken modulo CONTEXTS
+// BAD_COMMAND and context numbers taken modulo CONTEXTS
 task automatic test_bad_command();
   sjp_key key = env.key_of(1024);
-  int opcodes[$] = '{0, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
+  int opcodes[$] = '{0, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
   env.wait_ready(READY_LIMIT);
   foreach (opcodes[i]) env.push_expect_ok(env.make(opcodes[i], i % CONTEXTS));
   env.drain(DRAIN_SHORT);
@@ -340,7 +342,6 @@ task automatic test_bad_command();
 
   env.load_and_commit(0, key);
   env.push_expect_ok(env.make_job(0, 7, 16));
-  env.push_expect_ok(env.make(OP_RSA_PRIVATE, 0));
   env.push_expect_ok(env.make(4'd15, 0));
   env.push_expect_ok(env.make_job(0, 8, 16));
   env.drain(DRAIN_LONG);
@@ -452,8 +453,7 @@ task automatic test_key_invalid();
   key = good.copy("ebits 18 for 65537");
   key.ebits = 18;
   bad.push_back(key);
-  key = good.copy("private key type");
-  key.key_type = 1;
+  key = good.marked_private("private key type, private fields zero");
   bad.push_back(key);
   key = good.copy("N = 1");
   key.n = 1;
@@ -692,46 +692,79 @@ task automatic test_abort_load();
 endtask
 
 // Random traffic
+
+// Operand of a random job on the key the model holds ACTIVE, or on fallback
+task automatic traffic_operand(sjp_key active, sjp_key fallback, int input_kind,
+                               output big_t operand, output int words);
+  big_t limit = (active != null) ? active.n : fallback.n;
+  words = (active != null) ? active.words() : fallback.words();
+  case (input_kind)
+    0: operand = 0;
+    1: operand = 1;
+    2: operand = limit - 1;
+    3: operand = big_mod(wide_t'(random_big(words * 64)), limit);
+    default: operand = limit + $urandom_range(999, 0);
+  endcase
+  if (operand >= (big_t'(1) << (64 * words))) operand = limit - 1;
+endtask
+
 task automatic random_traffic(int count);
   sjp_cmd_gen gen = new(CONTEXTS);
   for (int i = 0; i < count && !traffic_stop; i++) begin
     sjp_cmd cmd;
     logic [1:0] resp;
     sjp_key key;
+    sjp_key active;
+    big_t operand;
+    int words;
     if (!gen.randomize()) tb_error("randomize failed");
     key = env.keys[gen.key_pick%env.keys.size()];
+    active = env.ctx_state[gen.context_index].active;
+
+    // the private mix draws private keys on even picks
+    if (traffic_private && gen.key_pick % 2 == 0)
+      key = traffic_private_keys[(gen.key_pick/2)%traffic_private_keys.size()];
+    if (gen.kind == 0 || (traffic_private && gen.kind == 5))
+      traffic_operand(active, key, gen.input_kind, operand, words);
     case (gen.kind)
       0: begin
-        sjp_key active = env.ctx_state[gen.context_index].active;
-        int words = (active != null) ? active.words() : key.words();
-        big_t limit = (active != null) ? active.n : key.n;
-        big_t operand;
-        case (gen.input_kind)
-          0: operand = 0;
-          1: operand = 1;
-          2: operand = limit - 1;
-          3: operand = big_mod(wide_t'(random_big(words * 64)), limit);
-          default: operand = limit + $urandom_range(999, 0);
-        endcase
-        if (operand >= (big_t'(1) << (64 * words))) operand = limit - 1;
-        cmd = env.make_job(gen.context_index, operand, words);
+        if (traffic_private && active != null && active.is_private() && gen.key_pick % 2 == 0)
+          cmd = env.make_private_job(gen.context_index, operand, words);
+        else cmd = env.make_job(gen.context_index, operand, words);
       end
       1: cmd = env.make_load(gen.context_index, key);
       2: begin
         sjp_key broken = key.copy("random bad key");
-        case (gen.bad_pick)
-          0: broken.n = key.n - 1;
-          1: broken.r2 = big_mod(wide_t'(key.r2 + 1), key.n);
-          2: broken.ebits = 65;
-          3: broken.header_bits = key.bits + 64;
-          4: broken.key_type = 1;
-          default: broken.r2 = key.n;
-        endcase
+        if (key.is_private()) begin
+          case (gen.bad_pick)
+            0: broken.q = key.q + 2;
+            1: broken.qinv = env.model.reduce(key.qinv + 1, key.p);
+            2: broken.r2p = env.model.reduce(key.r2p + 1, key.p);
+            3: broken.r2q = key.q;
+            4: broken.p = (key.p >> 1) | 1;
+            default: begin
+              broken.name = "random key with a wrong dp";
+              broken.dp   = key.dp ^ 2;
+            end
+          endcase
+        end else begin
+          case (gen.bad_pick)
+            0: broken.n = key.n - 1;
+            1: broken.r2 = big_mod(wide_t'(key.r2 + 1), key.n);
+            2: broken.ebits = 65;
+            3: broken.header_bits = key.bits + 64;
+            4: broken = key.marked_private("random bad key");
+            default: broken.r2 = key.n;
+          endcase
+        end
         cmd = env.make_load(gen.context_index, broken);
       end
       3: cmd = env.make_commit(gen.context_index);
       4: cmd = env.make(4'(5 + gen.bad_pick), gen.context_index);
-      default: cmd = env.make(OP_RSA_PRIVATE, gen.context_index);
+      default: begin
+        if (traffic_private) cmd = env.make_private_job(gen.context_index, operand, words);
+        else cmd = env.make(4'(5 + gen.bad_pick), gen.context_index);
+      end
     endcase
     env.push(cmd, resp);
     if (resp == RESP_SLVERR) begin
@@ -764,8 +797,11 @@ task automatic test_random();
   env.mem.valid_percent = 60;
   env.mem.b_delay_max   = 8;
   env.wait_ready(READY_LIMIT);
-  for (int c = 0; c < CONTEXTS && c < 12; c += 2)
-    env.load_and_commit(c, env.keys[c%env.keys.size()]);
+  for (int c = 0; c < CONTEXTS && c < 12; c += 2) begin
+    if (traffic_private && c % 4 == 0)
+      env.load_and_commit(c, traffic_private_keys[(c/4)%traffic_private_keys.size()]);
+    else env.load_and_commit(c, env.keys[c%env.keys.size()]);
+  end
   fork
     drain_loop();
   join_none
