@@ -25,11 +25,11 @@ elab:
 	bash scripts/elab.sh large $(LARGE)
 	bash scripts/elab.sh small $(SMALL)
 
-# test: every self-checking test on fixed seeds, both builds
+# test: every self-checking test on fixed seeds, both builds, each writing its coverage data
 test:
-	bash scripts/run_tests.sh $(BUILD)
+	JOBS=$(JOBS) bash scripts/run_tests.sh $(BUILD)
 
-# coverage: every test with line, branch and cover-point coverage, at least 90% on rtl/
+# coverage: the data of the last make test merged, at least 90% on rtl/ and every cover point
 .PHONY: coverage
 coverage:
 	bash scripts/coverage.sh $(BUILD)

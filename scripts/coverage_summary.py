@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ per unit from a verilator_coverage data file."""
+"""Line, branch and cover-point figures of a merged verilator_coverage data file."""
 import glob
 import re
 import sys
@@ -12,11 +12,18 @@ def read_points(path):
     points = defaultdict(int)
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(path) as data:
-        for line in data:
+        for number, line in enumerate(data, 1):
             match = pattern.match(line.rstrip("\n"))
             if not match:
-                continue
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+                if line.startswith("# SystemC::Coverage") or not line.strip():
+                    continue
+                sys.exit(f"{path}:{number}: not a coverage point")
+            items = match.group(1).split("\x01")[1:]
+            if not all("\x02" in item for item in items):
+                sys.exit(f"{path}:{number}: not a coverage point")
+            fields = dict(item.split("\x02", 1) for item in items)
+            if not fields.get("f") or not fields.get("l", "").isdigit() or not fields.get("t"):
+                sys.exit(f"{path}:{number}: point without file, line or type")
             key = (fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""),
                    fields.get("t", ""), fields.get("o", ""))
             if fields.get("t") in ("user", "covergroup"):
@@ -45,9 +52,24 @@ def read_exclusions(path):
     return exclusions
 
 
+def read_plan(path):
+    # names in the first section, which ends at the underline of the next heading
+    with open(path) as plan:
+        lines = plan.read().splitlines()
+    names = []
+    for line in lines[2:]:
+        if line and set(line) <= set("=-~^"):
+            break
+        names += re.findall(r"``(c_\w+)``", line)
+    if not names:
+        sys.exit(f"{path}: no cover points in the first section")
+    return names
+
+
 def main():
     points = read_points(sys.argv[1])
     exclusions = read_exclusions(sys.argv[2])
+    planned = read_plan(sys.argv[3])
     used = set()
 
     # exclusions must name real lines that carry coverage points
@@ -61,6 +83,7 @@ def main():
             sys.exit(f"exclusion {number}: lines {first}-{last} beyond the end of {name}")
 
     totals = defaultdict(lambda: [0, 0, 0, 0, 0])
+    files = defaultdict(lambda: [0, 0])
     missed = []
     covers = []
     for (name, line, column, kind, comment), count in sorted(points.items()):
@@ -81,6 +104,8 @@ def main():
         for group in (unit, "total"):
             totals[group][slot] += 1
             totals[group][slot + 1] += count > 0
+        files[name][0] += 1
+        files[name][1] += count > 0
         if count == 0:
             missed.append(f"{name}:{line} {kind} {comment}")
     totals["total"][4] = sum(totals[unit][4] for unit in totals if unit != "total")
@@ -118,15 +143,28 @@ def main():
               f" {branches_hit:5}/{branches:<5} {percent(branches_hit, branches):5.1f}%"
               f" {excluded:9}")
 
-    # cover points of the test plan
+    print("lowest files (lines and branches):")
+    lowest = sorted(files, key=lambda name: (files[name][1] / files[name][0], name))
+    for name in lowest[:5]:
+        count, hit = files[name]
+        print(f"  {name} {hit}/{count} {percent(hit, count):5.1f}%")
+
+    # Every cover point in the data must be hit, and the test plan's must be
+    # there. One that the plan does not name is only reported.
     unhit = [cover for cover in covers if cover[3] == 0]
     print(f"cover points: {len(covers) - len(unhit)}/{len(covers)} hit")
     for comment, name, line, count in unhit:
         print(f"  not hit: {comment} ({name})")
+    found = {comment for comment, *_ in covers}
+    absent = [name for name in planned if name not in found]
+    for name in absent:
+        print(f"  not in the data: {name}")
+    for name in sorted(found - set(planned)):
+        print(f"  not in the test plan: {name}")
 
-    with open(sys.argv[3], "w") as report:
+    with open(sys.argv[4], "w") as report:
         report.write("\n".join(missed) + "\n")
-    print(f"uncovered points listed in {sys.argv[3]}")
+    print(f"uncovered points listed in {sys.argv[4]}")
 
     lines, lines_hit, branches, branches_hit, _ = totals["total"]
     ok = percent(lines_hit, lines) >= LIMIT and percent(branches_hit, branches) >= LIMIT
@@ -134,11 +172,13 @@ def main():
         print(f"FAIL: total line or branch coverage below {LIMIT:.0f}%")
     if unhit:
         print("FAIL: cover points not hit")
+    if absent:
+        print("FAIL: cover points of the test plan missing from the data")
     for name in unmeasured:
         print(f"FAIL: {name} is in no testbench and has no exclusion")
     if not lines:
         print("FAIL: no RTL coverage points in the data")
-    return 0 if ok and not unhit and not unmeasured and lines else 1
+    return 0 if ok and not unhit and not absent and not unmeasured and lines else 1
 
 
 if __name__ == "__main__":

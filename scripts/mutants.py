@@ -642,10 +642,16 @@ def first_line(log, pattern):
     return ""
 
 
+# The coverage flags of make test, so that the generated code matches its models and
+# their objects can be reused. Set by run().
+COVERAGE_FLAGS = ""
+
+
 def verilate(source, objdir, entry, log):
     top, params, sources, _runargs, vflags = entry
     return command(f"verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint "
-                   f"-Wno-style --x-assign unique --x-initial unique -F rtl/sjp.f {vflags} "
+                   f"-Wno-style --x-assign unique --x-initial unique {COVERAGE_FLAGS} "
+                   f"-F rtl/sjp.f {vflags} "
                    f"{params} {sources} dv/checkers/*.sv --top-module {top} -Mdir {objdir}",
                    source, log, BUILD_LIMIT)
 
@@ -718,8 +724,8 @@ def simulate(source, objdir, entry, log, limit):
     top, _params, _sources, runargs, _vflags = entry
     started = time.time()
     # exec, so that the time limit stops the model and not only the shell
-    code = command(f"exec stdbuf -oL {objdir}/V{top} +verilator+rand+reset+2 {runargs}", source,
-                   log, limit)
+    code = command(f"exec stdbuf -oL {objdir}/V{top} +verilator+rand+reset+2 {runargs} "
+                   f"+verilator+coverage+file+/dev/null", source, log, limit)
     seconds = time.time() - started
     failure = first_line(log, FAILURE)
     if code is None:
@@ -778,10 +784,17 @@ def prove(row, line, base_source, folder):
 
 
 def run(args):
+    global COVERAGE_FLAGS
     started = time.time()
     cores = max(1, args.jobs)
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
+    config = subprocess.run(["bash", "scripts/coverage.sh", "--config",
+                             os.path.dirname(os.path.abspath(args.reuse))],
+                            cwd=ROOT, capture_output=True, text=True)
+    if config.returncode != 0:
+        sys.exit(f"coverage flags: {config.stderr.strip()}")
+    COVERAGE_FLAGS = config.stdout.strip()
     rows = read_table(args.table)
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]

@@ -5,8 +5,11 @@
 set -uo pipefail
 build=${1:-build}
 filter=${2:-.}
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$build/tests" "$build/obj"
+
+# every test writes line, branch and cover-point data for make coverage
+coverage=$(bash scripts/coverage.sh --config "$build") || exit 1
 
 declare -A known
 while IFS='|' read -r name reason; do
@@ -29,7 +32,7 @@ while IFS='|' read -r name top params sources runargs vflags; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ "$name" =~ $filter ]] || continue
   top=$(echo "$top" | xargs)
-  key=$(echo "$tree_key $top $params $sources $vflags" | md5sum | cut -c1-12)
+  key=$(echo "$tree_key $top $params $sources $vflags $coverage" | md5sum | cut -c1-12)
   objdir="$build/obj/$top-$key"
   names+=("$name")
   binary[$name]="$objdir/V$top"
@@ -39,14 +42,15 @@ while IFS='|' read -r name top params sources runargs vflags; do
     echo "verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style" \
       "--x-assign unique --x-initial unique -j 2 --output-groups 0" \
       "-MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'" \
-      "-F rtl/sjp.f $vflags $params $sources dv/checkers/*.sv" \
+      "$coverage -F rtl/sjp.f $vflags $params $sources dv/checkers/*.sv" \
       "--top-module $top -Mdir $objdir > $objdir.build.log 2>&1" >> "$builds"
   fi
 done < dv/tests.list
 
-# builds in parallel, two compiler jobs each
+# Builds run in parallel, two compiler jobs each. They start from the end of
+# the list, because the top-level models come last and take longest.
 echo "building $(wc -l < "$builds") models"
-xargs -P "$(( (jobs + 1) / 2 ))" -d '\n' -I{} bash -c {} < "$builds"
+tac "$builds" | xargs -P "$(( (jobs + 1) / 2 ))" -d '\n' -I{} bash -c {}
 declare -A build_failed
 for name in "${names[@]}"; do
   [[ -x "${binary[$name]}" ]] || build_failed[$name]="${objdir_of[$name]}.build.log"
@@ -57,10 +61,12 @@ commands="$build/tests/commands"
 : > "$commands"
 for name in "${names[@]}"; do
   [[ -n "${build_failed[$name]:-}" ]] && continue
-  echo "timeout 1200 ${binary[$name]} +verilator+rand+reset+2 ${runargs_of[$name]}" \
+  echo "rm -f $build/tests/$name.dat; timeout 1200 ${binary[$name]} +verilator+rand+reset+2" \
+    "${runargs_of[$name]} +verilator+coverage+file+$build/tests/$name.dat" \
     "> $build/tests/$name.log 2>&1; echo \$? > $build/tests/$name.rc" >> "$commands"
 done
-xargs -P "$jobs" -d '\n' -I{} bash -c {} < "$commands"
+# the longest runs, the private top-level tests, are last in the list
+tac "$commands" | xargs -P "$jobs" -d '\n' -I{} bash -c {}
 
 passed=0
 failed=0
