@@ -52,7 +52,6 @@ module sjp_keysetup (
     fc_req_ready,
     fc_done,
     fc_below,
-    fc_bus_error,
     ks_req_valid,
     ks_req_write,
     ks_req_addr,
@@ -132,7 +131,6 @@ module sjp_keysetup (
   input fc_req_ready;
   input fc_done;
   input fc_below;
-  input fc_bus_error;
 
   output ks_req_valid;
   output ks_req_write;
@@ -286,7 +284,6 @@ module sjp_keysetup (
       .fc_req_ready(fc_req_ready),
       .fc_done(fc_done),
       .fc_below(fc_below),
-      .fc_bus_error(fc_bus_error),
       .ld_op_valid(ld_op_valid),
       .ld_op(ld_op),
       .ld_op_ready(svc_op_ready && load_owner),

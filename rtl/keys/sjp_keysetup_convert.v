@@ -14,14 +14,12 @@ module sjp_keysetup_convert (
     cv_entry,
     cv_cmp,
     cv_done,
-    cv_bus_error,
     cv_invalid,
     cv_quiet,
     fc_req_valid,
     fc_req_ready,
     fc_done,
-    fc_below,
-    fc_bus_error
+    fc_below
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -52,7 +50,6 @@ module sjp_keysetup_convert (
   output reg [2:0] cv_entry;
   input cv_cmp;
   output reg [ENTRIES-1:0] cv_done;
-  output reg cv_bus_error;
   output reg cv_invalid;
   output cv_quiet;
 
@@ -60,7 +57,6 @@ module sjp_keysetup_convert (
   input fc_req_ready;
   input fc_done;
   input fc_below;
-  input fc_bus_error;
 
   reg active;
   reg pending;
@@ -82,7 +78,6 @@ module sjp_keysetup_convert (
       pending_cmp <= 1'b0;
       cv_entry <= ENTRY_N;
       cv_done <= {ENTRIES{1'b0}};
-      cv_bus_error <= 1'b0;
       cv_invalid <= 1'b0;
       fc_req_valid <= 1'b0;
     end else begin
@@ -90,7 +85,6 @@ module sjp_keysetup_convert (
         active <= 1'b1;
         cv_entry <= ENTRY_N;
         cv_done <= {ENTRIES{1'b0}};
-        cv_bus_error <= 1'b0;
         cv_invalid <= 1'b0;
       end else if (cv_halt) begin
         // done bits of an earlier load must not satisfy the next one's waits
@@ -109,7 +103,6 @@ module sjp_keysetup_convert (
       if (fc_done && pending) begin
         pending <= 1'b0;
         cv_done[cv_entry] <= 1'b1;
-        if (fc_bus_error) cv_bus_error <= 1'b1;
         if (pending_cmp && !fc_below) cv_invalid <= 1'b1;
         if (list_end) active <= 1'b0;
         else cv_entry <= entry_next;

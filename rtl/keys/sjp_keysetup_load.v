@@ -47,7 +47,6 @@ module sjp_keysetup_load (
     fc_req_ready,
     fc_done,
     fc_below,
-    fc_bus_error,
     ld_op_valid,
     ld_op,
     ld_op_ready,
@@ -118,7 +117,6 @@ module sjp_keysetup_load (
   input fc_req_ready;
   input fc_done;
   input fc_below;
-  input fc_bus_error;
 
   output ld_op_valid;
   output [LOP_W-1:0] ld_op;
@@ -275,7 +273,6 @@ module sjp_keysetup_load (
   // conversion list
   wire [2:0] conv_entry;
   wire [7:0] conv_done;
-  wire conv_bus_error;
   wire conv_invalid;
   wire t_release;
   wire primes_converted = !private_key || (conv_done[ENTRY_P] && conv_done[ENTRY_Q]);
@@ -295,14 +292,12 @@ module sjp_keysetup_load (
       .cv_entry(conv_entry),
       .cv_cmp(fc_req_cmp),
       .cv_done(conv_done),
-      .cv_bus_error(conv_bus_error),
       .cv_invalid(conv_invalid),
       .cv_quiet(conv_quiet),
       .fc_req_valid(fc_req_valid),
       .fc_req_ready(fc_req_ready),
       .fc_done(fc_done),
-      .fc_below(fc_below),
-      .fc_bus_error(fc_bus_error)
+      .fc_below(fc_below)
   );
 
   assign fc_req_src_ks = 1'b1;
@@ -389,7 +384,6 @@ module sjp_keysetup_load (
       .sp_q_low(q_low),
       .sp_qinv_low(qinv_low),
       .sp_conv_done(conv_done),
-      .sp_conv_bus_error(conv_bus_error),
       .sp_conv_invalid(conv_invalid),
       .sp_t_release(t_release),
       .sp_op_valid(steps_op_valid),
@@ -545,13 +539,8 @@ module sjp_keysetup_load (
           // the inversion starts on N (and p and q), R2 and the rest overlap it
           ST_CONV_WAIT: begin
             if (conv_done[ENTRY_N] && primes_converted) begin
-              if (conv_bus_error) begin
-                ld_status <= ST_BUS_ERROR;
-                state <= ST_DRAIN;
-              end else begin
-                state <= ST_FERMAT;
-                fm_start <= 1'b1;
-              end
+              state <= ST_FERMAT;
+              fm_start <= 1'b1;
             end
           end
           ST_FERMAT: begin
@@ -595,10 +584,7 @@ module sjp_keysetup_load (
           end
           ST_R2_WAIT: begin
             if (conv_done[ENTRY_R2]) begin
-              if (conv_bus_error) begin
-                ld_status <= ST_BUS_ERROR;
-                state <= ST_DRAIN;
-              end else if (conv_invalid) begin
+              if (conv_invalid) begin
                 ld_status <= ST_KEY_INVALID;
                 state <= ST_DRAIN;
               end else begin

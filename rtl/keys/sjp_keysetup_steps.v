@@ -23,7 +23,6 @@ module sjp_keysetup_steps (
     sp_q_low,
     sp_qinv_low,
     sp_conv_done,
-    sp_conv_bus_error,
     sp_conv_invalid,
     sp_t_release,
     sp_op_valid,
@@ -74,7 +73,6 @@ module sjp_keysetup_steps (
   input [31:0] sp_qinv_low;
 
   input [7:0] sp_conv_done;
-  input sp_conv_bus_error;
   input sp_conv_invalid;
   output reg sp_t_release;
 
@@ -225,10 +223,6 @@ module sjp_keysetup_steps (
               sp_done <= 1'b1;
             end else if (step_wait && !converted) begin
               state <= S_STEP;
-            end else if (step_wait && sp_conv_bus_error) begin
-              state <= S_IDLE;
-              sp_done <= 1'b1;
-              sp_status <= ST_BUS_ERROR;
             end else if (step_wait && sp_conv_invalid) begin
               state <= S_IDLE;
               sp_done <= 1'b1;

@@ -190,7 +190,11 @@ module sjp_top #(
   wire [                 1:0] fc_req_ready;
   wire [                 1:0] fc_done;
   wire [                 1:0] fc_below;
+  // Key setup converts only from the key store, which never reports a bus
+  // error, so port 1's error bit is left open.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                 1:0] fc_bus_error;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [           LANES-1:0] fc_wr_valid;
   wire [   LANES*WADDR_W-1:0] fc_wr_addr;
   wire [        LANES*32-1:0] fc_wr_data;
@@ -485,7 +489,6 @@ module sjp_top #(
       .fc_req_ready   (fc_req_ready[1]),
       .fc_done        (fc_done[1]),
       .fc_below       (fc_below[1]),
-      .fc_bus_error   (fc_bus_error[1]),
       .ks_req_valid   (kst_req_valid[0]),
       .ks_req_write   (kst_req_write[0]),
       .ks_req_addr    (kst_req_addr[0+:KS_ADDR_W]),

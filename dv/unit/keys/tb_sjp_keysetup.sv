@@ -86,7 +86,6 @@ module tb_sjp_keysetup;
   wire fc_req_ready;
   wire fc_done;
   wire fc_below;
-  wire fc_bus_error;
 
   wire [2:0] ks_req_valid;
   wire [2:0] ks_req_write;
@@ -191,7 +190,6 @@ module tb_sjp_keysetup;
       .fc_req_ready(fc_req_ready),
       .fc_done(fc_done),
       .fc_below(fc_below),
-      .fc_bus_error(fc_bus_error),
       .ks_req_valid(setup_ks_valid),
       .ks_req_write(setup_ks_write),
       .ks_req_addr(setup_ks_addr),
@@ -476,7 +474,6 @@ module tb_sjp_keysetup;
   assign fc_req_ready = model_fc_req_ready;
   assign fc_done = model_fc_done;
   assign fc_below = model_fc_below;
-  assign fc_bus_error = 1'b0;
   assign fc_rs_valid = model_fc_rs_valid;
   assign fc_rs_addr = model_fc_rs_addr;
   assign fc_rs_data = model_fc_rs_data;
@@ -664,7 +661,6 @@ module tb_sjp_keysetup;
   assign fc_req_ready = converter_req_ready[1];
   assign fc_done = converter_done[1];
   assign fc_below = converter_below[1];
-  assign fc_bus_error = converter_bus_error[1];
 
   // AXI master, read client 1 serves key setup
   logic m_axi_arready = 1'b0;
