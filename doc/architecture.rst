@@ -239,7 +239,11 @@ context in program order, one per cycle, so a context's products are
 always accepted in the order of its ladder. An older program counts as
 finished when its last short fence has returned and its ``m_r`` word is
 stored, which is the first cycle in which a younger program's read sees
-the result. A program once accepted always runs to completion, even when
+the result. A write-after-read wait ends earlier, once the older program
+has issued every lane operation that reads its operand vectors and its
+redundant channel has read their ``m_r`` words. The lanes run operations
+in issue order, so a later write cannot overtake those reads. A program
+once accepted always runs to completion, even when
 its job is aborted, so no tree result or fence is ever left for the next
 program of the slot. The aborted job only stops offering products, and
 the results of its last products are discarded.
@@ -392,6 +396,23 @@ when every left channel holds the same value and that value is at most
 The reverse converter reduces ``h`` into ``[0, p)`` in a fixed number of
 cycles whatever the quotient, because ``h`` depends on the secret key.
 
+Each ladder keeps its two values in three working vectors of the context.
+In a step ``R0·R1`` goes into the vector that holds neither, and the
+square of ``R_b`` (``b`` the exponent bit) overwrites ``R_(1-b)``, so the
+two vectors written are the step's new ``R0`` and ``R1``. ``R0·R1`` reads
+both results of the step before. The square reads one of them, overwrites
+the other, and overwrites a vector that ``R0·R1`` of its own step reads.
+So every product of a step waits for both products of the step before,
+and the square also for ``R0·R1`` to read its operands. These waits are
+the same for either bit, and the four products of a step are offered as
+soon as slots take them, in the order ``R0·R1`` mod p, the square mod p,
+then the same for q. Only the vector numbers depend on the bits. Note
+that a square in place, or a fourth vector that lets the square name only
+``R_b``, would make the waits depend on the bits. The ladders use the
+vectors that the verify ladder takes later (11 working vectors per
+context in all), and the job reads each 64-bit word of ``dp`` and ``dq``
+from the key store before the ladders reach it.
+
 A job writes the scratch area only in step 5, and step 5's conversions
 always run once it has started, even when the job is aborted, so no
 intermediate value of a private job outlives the job.
@@ -403,8 +424,10 @@ Some inputs of the private operation exceed ``(k+2)p``: ``a_q < (k+1)q <
 2(k+1)p`` as an input modulo ``p``, and PRODUCT2 sums two products. For
 inputs with ``x·y + x2·y2 < 3(k+2)^2 p^2`` the result stays below ``(k+2)
 p`` as long as ``3(k+2)^2 p <= M``, which holds with more than 16 bits to
-spare at every size, because ``p < 2^(S/2)`` and the class of ``S/2`` bits
-gives ``M > 2^(32(k-1))``. The testbench checks the integer value of every
+spare at every size (20 bits at 2,048 bits), because ``p < 2^(S/2)`` and
+the ``k`` channel moduli of the class of ``S/2`` bits are each above
+``2^32 - 2^12``, which gives ``M > 2^(32k)·(1 - k·2^-20)`` with ``32k >=
+S/2 + 32``. The testbench checks the integer value of every
 vector it reconstructs against these bounds.
 
 Private keys
@@ -439,8 +462,9 @@ N's, at the same lanes and rows, so the same vectors also serve in the
 primes' class. Key setup then forms the extra constants on the lanes.
 
 * ``-N^-1`` with one multiply-accumulate per left channel.
-* ``p·q = N``, checked as ``(p·q)·N^-1 = 1`` in every left channel of N's
-  class. Both sides are below ``M``, so this is equality of integers.
+* ``p·q = N``, checked as ``p·q + N·(m - 1) = 0`` in every left channel
+  ``m`` of N's class. Both ``p·q`` and ``N`` are below ``2^S < M``, so this
+  is equality of integers.
 * ``QR2 = Mont(Mont(q, R2), R2)`` modulo N.
 * ``Xp = Mont(Mont(T, R2p), R2p)`` with ``T = 2^(S/2)``, which key setup
   writes into the key store and converts, and the same for ``Xq``.
@@ -454,18 +478,16 @@ primes' class. Key setup then forms the extra constants on the lanes.
 Cycle budgets
 -------------
 
-The product figures below are measured, and the CRT totals are estimates
-built from them.
-
 The 340-cycle target is the average issue-to-issue interval of the
 products of one RSA_PUBLIC job, where the two products of every ladder
 step are independent. A chain of dependent products in one slot takes
 349 cycles each. RSA_PRIVATE runs the ladders of ``p`` and ``q``
-interleaved step by step, so four independent class-1 products are ready
-in every step (the product and the square of each ladder). If it ran the
-two ladders one after the other, only two programs would fill each
-other's waits (100 cycles per class-1 product), and the operation would
-take about 430,000 cycles, too close to its target.
+interleaved step by step, so four class-1 products are offered in every
+step (the product and the square of each ladder), and the three job slots
+keep the lanes about 97% busy at 91 cycles per product. If it ran the two
+ladders one after the other, only two programs would fill each other's
+waits (100 cycles per class-1 product, lanes 89% busy), and the operation
+would take about 430,000 cycles, too close to its target.
 
 ============================================= ============ ============
 item                                          figure       target
@@ -474,16 +496,18 @@ item                                          figure       target
 issue to issue (299 issue cycles)
 class-1 product, four independent streams,    91
 large (90 issue cycles, lanes 98% busy)
-RSA-2048 CRT, large: 4,096 class-1 products,  about 394,000 450,000
-the verify step (35 products of 2,048 bits)
-and about 10,000 cycles of conversions and
+RSA-2048 CRT, e = 65537, large: 4,096         389,534      450,000
+class-1 products, the verify step (35
+products of 2,048 bits), conversions and
 Garner recombination
-RSA-2048 CRT, small: 4,096 products of class  about        1,600,000
-4 (k = 33, 325 cycles), the verify step (35   1,390,000
-products of class 8, about 1,150 cycles) and
-about 20,000 cycles of conversions
+RSA-2048 CRT, e = 65537, small: 4,096         1,381,618    1,600,000
+products of class 4 and the verify step
+(35 products of class 8)
 ============================================= ============ ============
 
-The product figures are measured by the tests ``seq_large``,
-``seq_small`` and ``top_large_perf_product_2048``. The CRT totals are
-estimates built from them, because RSA_PRIVATE is not built yet.
+The product figures are measured by the tests ``seq_large``, ``seq_small``
+and ``top_large_perf_product_2048``, and the CRT figures by
+``top_large_perf_crt_2048`` and ``top_small_perf_crt_2048``, from the
+command's push to its completion as the host reads it. With a 64-bit e
+the verify step has 129 products instead of 35, which adds about 30,000
+cycles in the large build.

@@ -24,7 +24,8 @@ the known-issues list of the README.
      - data corruption
      - One value of ``a_q`` is used in both places. It is reverse-converted
        exactly, and ``m < 2N`` is reduced at the end.
-     - not yet covered (RSA_PRIVATE is not built)
+     - tests ``top_*_rsa_private_*`` and ``top_*_random_private`` (every
+       result against the package's signature), ``expctl_*``
    * - 2
      - Lane outputs are pseudo-residues, so ``N·N^-1`` came out as
        ``M_i + 1`` and every key failed its check.
@@ -39,8 +40,8 @@ the known-issues list of the README.
      - missed target
      - A service slot with a credit that guarantees 3/8 of the issue cycles
        plus every idle cycle.
-     - test ``top_large_perf_key_setup_loaded``, with a public 2,048-bit key
-       because private keys are not built yet
+     - tests ``top_large_perf_key_setup_loaded`` (public 2,048-bit key) and
+       ``top_large_perf_crt_key_setup_loaded`` (private 2,048-bit key)
    * - 4
      - A top-class extension kept every accumulator busy, so two slots gave
        no overlap.
@@ -105,7 +106,9 @@ the known-issues list of the README.
        ``(k+2)p`` bound.
      - minor
      - The specification states a wider bound for such steps.
-     - not yet covered (RSA_PRIVATE is not built)
+     - tests ``seq_*`` (every product result below ``(k+2)`` times its
+       modulus, with PRODUCT2 inputs up to ``(2k+2)`` times it) and
+       ``top_*_rsa_private_*``
    * - 14
      - A second KEY_LOAD overwrote a key staged for a commit that had not
        yet run, so later jobs signed with the wrong key.
@@ -199,8 +202,8 @@ findings.
      - missed target
      - The architecture states that RSA_PRIVATE interleaves the ladders of
        ``p`` and ``q`` step by step.
-     - not yet covered (RSA_PRIVATE is not built); the four-stream figure
-       of test ``seq_large``
+     - tests ``top_large_perf_crt_2048`` (389,534 cycles) and ``seq_large``
+       (the four-stream figure)
    * - 23
      - The memory table gave the bank area as 16 rows, which is too small
        for a 4,096-bit key.
@@ -281,3 +284,78 @@ its findings.
      - minor
      - Both stated in the documents.
      - test ``revconv_*`` (cycle count independent of the quotient)
+
+Review of the CRT ladders
+-------------------------
+
+The private operation as built (the three working vectors of each ladder,
+the order in which a step offers its products, the read-ahead of ``dp`` and
+``dq``, the check of ``p·q = N`` and the command semantics of RSA_PRIVATE)
+was reviewed after it was built, from the requirements and the
+architecture and interface documents alone. The review ran a cycle model of the job slots with the hazard rule and issue priority
+stated under Slots and arbitration, calibrated against the measured
+figures of test ``seq_large``, fed it the ladders' vector reads and writes
+for random, all-zero and alternating exponent bits, alone and next to
+another context, and checked the ladder values and the ``p·q`` check on
+residues. The ``p·q`` check, an abort or commit in mid-ladder, two
+contexts' ladders interleaved and the vector counts gave no fault. Cases
+30 to 32 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 26 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 30
+     - In a step, ``R0·R1`` reads vectors 0 and 1 and writes 2, and the
+       square overwrites 0 or 1, which ``R0·R1`` reads. The sequencer
+       releases a wait, the write-after-read one included, only when the
+       older program counts as finished, so the square waits for all of
+       ``R0·R1``, the next step waits for the square, and each ladder is
+       one chain. An RSA-2048 CRT operation then has two class-1 products
+       in flight instead of four. The model gives 83% lane use and about
+       108 cycles per product, so about 463,000 cycles with e = 65537 and
+       493,000 with a 64-bit e. The figure of 100 cycles for two programs
+       under Cycle budgets also disagrees with the 83% under Slots and
+       arbitration.
+     - missed target
+     - The document was wrong, not the sequencer. The sequencer already
+       ends a write-after-read wait once the older program has issued the
+       lane operations that read its operands and its redundant channel
+       has read their ``m_r`` words. Slots and arbitration now states that
+       release point, and Cycle budgets gives measured figures.
+     - tests ``seq_large`` and ``top_large_perf_crt_2048`` (RSA-2048 CRT
+       against 450,000 cycles)
+   * - 31
+     - The text says every product of a step reads both results of the
+       step before, but the square reads only ``R_b``, and the text does
+       not say whether it overwrites ``R_b`` or the other value. With the
+       square in place and bits 0 then 1, the second square reads and
+       writes only the result of the first ``R0·R1`` and has no hazard
+       with the first square. Its timing stays the same for either bit
+       only through its wait on ``R0·R1`` of its own step. A fix of case
+       30 with four vectors and a square that names only ``R_b`` leaks the
+       bits. The model runs 64 steps of one ladder in 15,617 cycles for
+       bits all zero and in 13,507 cycles for alternating bits.
+     - minor (wording, timing leak in a likely fix)
+     - The section Private operation now names the vector that the
+       square overwrites (``R_(1-b)``), states that every product of a
+       step waits for both products of the step before, and warns against
+       a square in place or a fourth vector.
+     - tests ``top_*_crt_timing`` (the duration of RSA_PRIVATE for
+       several ``dp`` and ``dq`` patterns)
+   * - 32
+     - Wider product inputs derives its margin from ``M > 2^(32(k-1))``,
+       which gives none. For RSA-2048 in the large build the primes' class
+       has ``k = 33``, so that bound is ``2^1024``, no larger than ``p``
+       may be, while the condition needs ``M >= 3(k+2)^2 p = 3,675 p``.
+       The claim holds through ``M > 2^(32k) (1 - k 2^-20)``, which leaves
+       20.2 bits there and 18.3 bits for RSA-4096.
+     - minor (wording)
+     - The section states the bound on ``M`` from the size of the channel
+       moduli and the margin at 2,048 bits.
+     - none needed

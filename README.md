@@ -30,22 +30,26 @@ clock on IHP SG13G2.
   4 KB.
 - Key contexts with two bank slots each, a shadow pointer, pins, commit at
   job boundaries, zeroization of retired banks, and per-context abort.
-- KEY_LOAD of a public key of any size of the build: field checks, residue
-  conversion, Fermat inverses and every key constant computed on the lanes,
-  and the bank check, run in the sequencer's service slot beside other
+- KEY_LOAD of a public or a private (CRT) key of any size of the build:
+  field checks, residue conversion, Fermat inverses and every key constant
+  computed on the lanes, and the bank check of each modulus (N, and p and
+  q of a private key), run in the sequencer's service slot beside other
   contexts' jobs.
 - RSA_PUBLIC at every size of the build, with a fixed Montgomery ladder
   over the length of e (at most 64 bits), and final reduction into
   `[0, N)`.
+- RSA_PRIVATE at every size of the build: the input split into halves and
+  mapped modulo p and q, both ladders interleaved over exactly `S/2` bits
+  of dp and dq, Garner recombination through the key store, and a verify
+  ladder over e whose result is checked in RNS before anything is written
+  (VERIFY_FAIL otherwise).
 - Channel tables built on chip after every reset, in the lanes.
 - A sequencer with three job slots and a service slot. Dependent phases of
   a product wait on short fences that return at the working-RAM write
   latency, so the other slots fill the lanes in the meantime. Besides the
   Montgomery product it runs the sum of two products (one reduction for
   both) and the verify check of the private operation, with constants
-  taken from the N, p or q group of a bank. These two program kinds are
-  tested in the sequencer's own testbench (`seq_large`, `seq_small`) and
-  are not used at the top level yet.
+  taken from the N, p or q group of a bank.
 
 The specification is `doc/interface.rst`, the design is described in
 `doc/architecture.rst`, and `doc/design_review.rst` keeps the design review.
@@ -56,114 +60,159 @@ Software uses `sw/sjp_regs.h` and `sw/sjp_moduli.h`.
 ```
 make lint      # Verilator -Wall and slang, both builds
 make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make test      # every self-checking test, both builds
+make test      # every self-checking test, both builds, with coverage data
+make coverage  # merges the coverage data of make test and checks it
 make formal    # SymbiYosys on the context manager
-make coverage  # line, branch and cover-point coverage of the tests
 make mutants   # the deliberate faults of dv/mutants.tsv against their tests
+make synth     # synthesis and timing of the whole large build
 make synth-unit TOP=sjp_lane   # synthesis and timing of one unit
 ```
 
 CI runs `bash .ci/run`, which checks the generated tables against their
-generator and runs `make lint elab test formal mutants`. The mutant run
-takes the unchanged objects of the models that `make test` built, so it
-comes last.
+generator and runs `make lint elab test coverage formal mutants`. The
+coverage check and the mutant run use what `make test` left in `build/`
+(the coverage data and the unchanged objects of its models), so they come
+after it. `make synth` is not part of CI.
 
 ## Verification
 
 `dv/tests.list` names every test, and `make test` builds each with
 Verilator and runs it with assertions on, from random initial state, on a
-fixed seed. The last run passed 72 tests with no known failure, in about
-30 minutes on 8 cores shared with other builds. The bound checkers in `dv/checkers/` hold the concurrent
-assertions of every unit.
+fixed seed, and writes its coverage data. The last run passed all 97
+tests with no known failure, in 47 minutes on 6 of 8 cores shared with
+other builds. The bound checkers in
+`dv/checkers/` hold the concurrent assertions of every unit.
 
 - Unit testbenches for the lane array, the sequencer with the lane array,
-  key setup with the lanes, sequencer and key store, both converters, the
-  exponentiation controller and the context manager. Each compares against
-  its own wide-integer model.
+  key setup with the lanes, sequencer and key store (public and private
+  keys), both converters, the exponentiation controller (with a
+  performance bench on the real sequencer, lanes, converters and key
+  store) and the context manager. Each compares against its own
+  wide-integer model.
 - The top-level testbench in `dv/tb/` is class-based, with an AXI4-Lite
   host driver, an AXI4 memory model with random backpressure and error
   injection, a job-level reference model on wide integers and a
   scoreboard. It was written from `doc/interface.rst` alone, apart from
-  the hierarchical paths that its zeroization check reads.
-- `scripts/gen_vectors.py` writes the keys and PKCS#1 v1.5 signatures in
-  `dv/tests/cases/` with the cryptography package. That package cannot
-  generate keys from a seed, so the primes come from a seeded generator
-  and the key objects are built from them with the package. RSA_PUBLIC of
-  each signature must give the encoded message.
+  the hierarchical paths that its zeroization check reads. Every
+  RSA_PRIVATE result is checked against the model and against the
+  signature that the cryptography package made, and `crt_timing` checks
+  that a private job takes the same number of cycles for every dp and dq.
+- `scripts/gen_vectors.py` writes the keys, CRT parameters and PKCS#1
+  v1.5 signatures in `dv/tests/cases/` with the cryptography package, for
+  every size and for corner keys (N at the top of its size, e = 3, e =
+  2^64 - 1). That package cannot generate keys from a seed, so the primes
+  come from a seeded generator and the key objects are built from them
+  with the package.
 - `make formal` proves the context manager's bank and order properties
-  with SymbiYosys at 2 contexts and three job slots. The task `arb` is an unbounded proof, and
-  `banks`, `order` and `states` are bounded at depth 12. The same
-  properties run as concurrent assertions in the checker. The task
-  `progress` proves, at depth 56, that a watched command completes within
-  50 cycles of its push at 2 contexts, a bound derived from the
-  specification (at most four zeroizations, one other load and one
-  completion ahead of it).
-- `make coverage` measured 99.2% of line points and 97.8% of branch points
-  of the RTL, after the exclusions in `dv/coverage_exclusions.list`, and 43
-  of the 44 cover points of `dv/testplan.rst`. That run predates the test
-  that aborts a job during its result write, which is the missing point.
+  with SymbiYosys at 2 contexts and three job slots. The task `arb` is an
+  unbounded proof, and `banks`, `order` and `states` are bounded at depth
+  12. The same properties run as concurrent assertions in the checker.
+  The task `progress` proves, at depth 56, that a watched command
+  completes within 50 cycles of its push at 2 contexts, a bound derived
+  from the specification (at most four zeroizations, one other load and
+  one completion ahead of it).
+- `make coverage` merges the data of every passing test and requires 90%
+  of the line points and of the branch points of the RTL, after the
+  exclusions in `dv/coverage_exclusions.list`, and every cover point in
+  the data and in `dv/testplan.rst` hit. The last run measured
+  98.5% of the line points and 98.5% of the branch points, and hit all 47
+  cover points.
 - `dv/mutants.tsv` lists 30 deliberate one-line faults, which
-  `make mutants` applies to copies of the RTL and runs against their tests.
-  In the last full run 27 were killed, rows 2 and 22 are equivalent
-  (proved with SymbiYosys), and row 16 is waived as equivalent with its
-  reason in the table. Row 24 left the table when its line went with the
-  three-slot arbiter, and row 31 was drawn in its place. The run took 26
-  minutes on 2 cores of a busy machine after `make test` had built the
-  models, which is about 50 core-minutes of work.
+  `make mutants` applies to copies of the RTL and runs against their
+  tests. In the table as committed, 27 rows are killed, rows 2 and 22 are
+  proved equivalent by SymbiYosys, and row 16 is waived with
+  its reason. Rows whose lines have left the RTL were dropped, and rows 32
+  to 36 were drawn in their place with the same script.
 
 ## Measured results
 
 Figures are clock cycles, printed by the tests on lines starting with
-`MEASURE` (`make test`, which runs `scripts/run_tests.sh`), or reported by
-`make synth-unit`. The targets are those of the requirements.
+`MEASURE` (`make test`, which runs `scripts/run_tests.sh`). The targets are
+those of the requirements.
 
 | figure | build | measured | target | measured by |
 | --- | --- | --- | --- | --- |
-| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.6 | 340 | test `top_large_perf_product_2048` |
-| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,158.6 | | test `top_small_perf_product_2048` |
-| busy context's product rate while another context loads and commits 2,048-bit keys, share of its unloaded rate | large | 0.75 or more | 0.5 | test `top_large_perf_half_rate` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | large | 389,534 | 450,000 | test `top_large_perf_crt_2048` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,381,618 | 1,600,000 | test `top_small_perf_crt_2048` |
+| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.5 | 340 | test `top_large_perf_product_2048` |
+| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,158.5 | | test `top_small_perf_product_2048` |
+| key setup of a 2,048-bit private key with 15 contexts running 4,096-bit jobs, worst of 125 | large | 12,710 | 25,000 | test `top_large_perf_crt_key_setup_loaded` |
+| busy context's product rate while another context loads and commits 2,048-bit private keys, share of its unloaded rate | large | 0.73 or more | 0.5 | test `top_large_perf_crt_key_setup_loaded` |
+| key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,448 | 25,000 | test `top_large_perf_key_setup_loaded` |
+| busy context's product rate while another context loads and commits 2,048-bit public keys, share of its unloaded rate | large | 0.75 or more | 0.5 | test `top_large_perf_half_rate` |
 | the same, three busy contexts | small | 0.70 or more | 0.5 | test `top_small_perf_half_rate` |
-| key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,442 | 25,000 | test `top_large_perf_key_setup_loaded` |
+| key setup of a 2,048-bit private key, no other traffic | large | 7,692 | | test `keys_private_large` |
+| key setup of a 2,048-bit public key, no other traffic | large | 3,520 | | test `keys_large` |
 | 2,048-bit product, ladder of two dependent products per step | large | 315 | | test `seq_large` |
 | 2,048-bit product, dependent chain in one slot | large | 349 | | test `seq_large` |
 | 1,024-bit product, four independent streams over three job slots | large | 91 | | test `seq_large` |
 | 1,024-bit product (class 4), independent products | small | 325 | | test `seq_small` |
-| key setup of a 2,048-bit public key, no other traffic | large | 3,511 | | test `keys_large` |
 | table build after reset | large | 50,077 | | test `keys_large` |
 | table build after reset | small | 59,209 | | test `keys_small` |
-| reverse converter alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +0.80 ns | 0 | `make synth-unit TOP=sjp_revconv` |
-| lane alone, worst setup slack at the slow corner, 96 MHz, after synthesis | large | +1.34 ns | 0 | `make synth-unit TOP=sjp_lane` |
 
-The lane figure of the synthesis rows predates the sequencer's third job
-slot.
+## Synthesis
 
-The RSA-2048 CRT figures are not measured, because RSA_PRIVATE is not
-built yet. `doc/architecture.rst` estimates about 394,000 cycles in the
-large build and 1,390,000 in the small one from the product figures above.
-No layout has been run.
+`make synth` synthesizes and times the large build in the OpenROAD flow
+scripts for IHP SG13G2. The block is too large for one Yosys run, so each
+of the ten units (lane array, context manager, forward converter and so
+on) is synthesized in a flow run of its own with the parameters of the
+top, three runs at a time, and the top in one more run with the units as
+black boxes. The netlists are then joined and the whole block is timed
+flat with the same SDC (`syn/sjp.sdc`, 10.417 ns, input and output delays
+on every port) at the slow and fast corners. High-fanout nets are buffered
+first, as the flow does after placement, because unbuffered they put the
+worst setup slack at -7.3 ns. The run took 47 minutes on 3 cores.
+
+| figure | measured by `make synth` |
+| --- | --- |
+| standard cells | 2,005,402 in 24.76 mm² |
+| SRAM macros | 293 in 56.77 mm² |
+| worst setup slack, slow corner, 96 MHz | +0.536 ns, no failing endpoint |
+| worst hold slack, fast corner | -0.316 ns |
+| failing hold endpoints, either corner | 9,868, all at SRAM macro inputs |
+
+The worst setup paths run from a sequencer slot's state through the lane
+arbiter's grant into the product request registers of the exponentiation
+controller, 69 to 77 cells deep, about half of them buffers. Nothing is
+placed, so clocks are ideal and wire loads come from the library's
+wire-load model. Every hold failure is a flip-flop that drives an SRAM
+address, data or enable pin directly, and is left to the hold repair that
+follows clock-tree synthesis. `make synth` now also reports hold at the
+slow corner, which is worse than at the fast corner because the macros'
+hold times are longer there, but the figures above come from the run
+before that report was added. They also predate the removal of key
+setup's conversion bus-error path, which could never be taken. The
+unit-level flow is `make synth-unit
+TOP=<module>`.
 
 ## Known issues
 
 Each line names a missed target, a failing test kept in the suite (also
 listed in `dv/known_failures.list`), or a feature not yet built.
 
-- RSA_PRIVATE (CRT with Garner recombination and verify-after-sign) is not
-  built. It completes BAD_COMMAND, and KEY_LOAD of a private key completes
-  KEY_INVALID. The RSA-2048 CRT cycle targets are therefore not measured.
-  `doc/interface.rst` and `doc/architecture.rst` already specify both, and
-  the sequencer's part of the private operation is built.
 - Neither zeroization nor reset clears the setup and job vectors in
-  working RAM, so once private keys are built, residues of a private key
-  or job would stay there (case 28 of `doc/design_review.rst`). No port
-  reads that RAM.
-- `make synth` has not completed on the whole large build. It first
-  stopped on the flow's RAM size check, which constant tables tripped; they
-  are now mapped to logic before that check (`syn/canonicalize.tcl`). A
-  whole-block run then did not finish within an hour on this machine, and
-  only the lane, the sequencer and the reverse converter have been timed
-  alone. No layout has been run.
-- `make coverage` is not part of CI. Coverage was last measured before the
-  abort-during-writeback test and the sequencer's third job slot existed.
-- Hold slack at the fast corner is negative on the SRAM macro inputs in
-  the synthesis-only timing runs (-0.32 ns), because clocks are ideal
-  before clock-tree synthesis. Layout with hold repair has not been run.
+  working RAM, so residues of a private key's setup and of a private job's
+  ladders stay there until they are overwritten (case 28 of
+  `doc/design_review.rst`). No port reads that RAM.
+- No layout has been run. Hold fails at the SRAM macro inputs in the
+  synthesis timing (9,868 endpoints, -0.316 ns at the fast corner and
+  worse at the slow one), which is left to hold repair after clock-tree
+  synthesis. The worst setup paths, from a sequencer slot's state through
+  the lane arbiter's round-robin grant into the product request registers,
+  pass with +0.536 ns before placement and may fail after it. Registering
+  the grant would cost a cycle per product and has not been done.
+- CI takes about 65 minutes on 8 cores, above the 30 minutes aimed for. The top-level models take about 23 minutes to compile and the
+  private top-level tests up to about 10 minutes each to run, so a machine
+  with 2 cores would take several times as long.
+- A job of a small size class running beside jobs of a large class gets
+  its products at the round-robin rate of the lane arbiter, one product
+  per slot in turn, so its short products wait behind the long ones and
+  it runs several times slower than alone. This follows from the
+  specification's arbitration and has not been measured by a test.
+- The equivalence proof of mutant row 22 reads the exponentiation
+  controller's files through a fixed include list in its harness, so a
+  later row that mutates one of those files and needs a proof must extend
+  that list.
+- An RSA_PRIVATE job that passes its verify takes about 4,100 cycles more
+  (large build) than one that fails it, for the final conversion and
+  write. This shows only the outcome, which the status reports anyway.
