@@ -85,8 +85,10 @@ The Montgomery product
 A product computes ``z ≡ x·y·M^-1 (mod N)`` from ``x`` and ``y`` given in
 both bases and the redundant channel ``m_r = 2^32``. We factor the
 constants so that the large tables depend neither on N nor on the class
-(Section II of the reference, with the redundant modulus of
-Shenoy-Kumaresan for the second extension).
+(section II of "A Multi-layer Recursive Residue Number System", after
+"A full RNS implementation of RSA" by Bajard and Imbert, with the
+redundant modulus of "Fast base extension using a redundant modulus in
+RNS" by Shenoy and Kumaresan for the second extension).
 
 1. ``h = x·y`` in every channel.
 2. ``mu_i = h_i·C_i mod M_i`` with the key constant ``C_i = |-N^-1 (M/M_i)^-1|``.
@@ -214,17 +216,16 @@ short step (an elementwise phase or the partial sums of a tail) goes
 first, so that its barrier runs out while another program's long
 extension stream keeps the lanes busy. Otherwise the oldest program with a
 ready operation issues, so the oldest product runs as fast as its own
-barriers allow and the younger ones fill its waits. Plain oldest-first
-measured 3 cycles worse per class-1 product, and round-robin 11 cycles
-worse (test ``seq_large``). The
-context manager grants a free job slot to the next context with a product
+barriers allow and the younger ones fill its waits. The context manager
+grants a free job slot to the next context with a product
 ready, round-robin, so contexts share the lanes at product boundaries.
 
 A product has six barriers, and with short fences each costs about 11
 cycles, so a product alone keeps the lanes busy for its issue cycles only
-(90 of about 165 cycles in class 1, 299 of about 367 in class 2). At class
-2 and above two programs fill each other's waits. At class 1 two slots
-keep the lanes only about 83% busy, which would put an RSA-2048 CRT
+(about 90 in class 1, and about 300 of the 349 cycles of a dependent
+class-2 product in test ``seq_large``). At class 2 and above two programs
+fill each other's waits. At class 1 two slots keep the lanes only about
+90% busy (about 100 cycles per product), which would put an RSA-2048 CRT
 operation (four independent class-1 products per ladder step) over its
 budget. The third job slot raises that share, and in a ladder it also
 takes the next step's first product while the current step runs, so that
@@ -484,10 +485,10 @@ step are independent. A chain of dependent products in one slot takes
 349 cycles each. RSA_PRIVATE runs the ladders of ``p`` and ``q``
 interleaved step by step, so four class-1 products are offered in every
 step (the product and the square of each ladder), and the three job slots
-keep the lanes about 97% busy at 91 cycles per product. If it ran the two
+keep the lanes about 99% busy at 91 cycles per product. If it ran the two
 ladders one after the other, only two programs would fill each other's
-waits (100 cycles per class-1 product, lanes 89% busy), and the operation
-would take about 430,000 cycles, too close to its target.
+waits (about 100 cycles per class-1 product), and the operation would
+take an estimated 430,000 cycles, too close to its target.
 
 ============================================= ============ ============
 item                                          figure       target
@@ -495,7 +496,7 @@ item                                          figure       target
 2,048-bit product in a ladder, large,         315          340
 issue to issue (299 issue cycles)
 class-1 product, four independent streams,    91
-large (90 issue cycles, lanes 98% busy)
+large (90 issue cycles, lanes 99% busy)
 RSA-2048 CRT, e = 65537, large: 4,096         389,534      450,000
 class-1 products, the verify step (35
 products of 2,048 bits), conversions and
@@ -505,8 +506,9 @@ products of class 4 and the verify step
 (35 products of class 8)
 ============================================= ============ ============
 
-The product figures are measured by the tests ``seq_large``, ``seq_small``
-and ``top_large_perf_product_2048``, and the CRT figures by
+The figures are measured by ``make test``, the product figures by the
+tests ``seq_large``, ``seq_small`` and ``top_large_perf_product_2048``,
+and the CRT figures by
 ``top_large_perf_crt_2048`` and ``top_small_perf_crt_2048``, from the
 command's push to its completion as the host reads it. With a 64-bit e
 the verify step has 129 products instead of 35, which adds about 30,000

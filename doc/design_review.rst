@@ -5,9 +5,7 @@ The plan was reviewed before design work by reviewers who had no part in
 it and got only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
 plan added cases 14 to 17. The table keeps each failing case, its
-severity, the fix and the test or run that covers it. "Not yet covered"
-means the covering test does not exist in this release, and the case is in
-the known-issues list of the README.
+severity, the fix and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -35,8 +33,8 @@ the known-issues list of the README.
        (bank check)
    * - 3
      - Key setup was capped at 3/8 of the lanes but never guaranteed a
-       share, so under load from 15 contexts it took 48,000 to 175,000
-       cycles.
+       share, so under load from 15 contexts the review estimated 48,000 to
+       175,000 cycles for it.
      - missed target
      - A service slot with a credit that guarantees 3/8 of the issue cycles
        plus every idle cycle.
@@ -92,8 +90,8 @@ the known-issues list of the README.
      - minor
      - Constant RAM 4,096 deep, converter table sized to fit, macro
        outputs registered.
-     - ``make synth-unit TOP=sjp_lane`` (macro output paths meet 96 MHz);
-       the whole block is not synthesized yet
+     - ``make synth-unit TOP=sjp_lane`` (macro output paths meet 96 MHz)
+       and ``make synth`` (whole block, no failing setup endpoint)
    * - 12
      - ``x·y`` needs two reads of one working RAM, and setup writes into
        the one-port constant RAM collide with reads.
@@ -202,7 +200,8 @@ findings.
      - missed target
      - The architecture states that RSA_PRIVATE interleaves the ladders of
        ``p`` and ``q`` step by step.
-     - tests ``top_large_perf_crt_2048`` (389,534 cycles) and ``seq_large``
+     - tests ``top_large_perf_crt_2048`` (389,534 cycles in ``make test``)
+       and ``seq_large``
        (the four-stream figure)
    * - 23
      - The memory table gave the bank area as 16 rows, which is too small
@@ -226,7 +225,7 @@ Review of the private operation
 The plan for RSA_PRIVATE and private key setup (program kinds, bank
 groups, the scratch area and the converters' key store modes) was
 reviewed before it was built, by one reviewer who got only the
-requirements and the architecture and interface documents. The reviewer
+requirements and the architecture and interface documents. The review
 ran the whole private flow on a channel-level model with pseudo-residues
 and real primes, and recomputed the bounds and budgets. Cases 25 to 29 are
 its findings.
@@ -254,7 +253,7 @@ its findings.
        class.
      - missed feature (every private key invalid)
      - ``p`` and ``q`` are converted into N's class, whose channels include
-       the primes' class at the same lanes and rows. The reviewer also
+       the primes' class at the same lanes and rows. The review also
        asked for round-trip checks of every derived constant. We did not
        add them, because a wrong derived constant makes every private job
        fail its verify step and write nothing.
@@ -292,8 +291,9 @@ The private operation as built (the three working vectors of each ladder,
 the order in which a step offers its products, the read-ahead of ``dp`` and
 ``dq``, the check of ``p·q = N`` and the command semantics of RSA_PRIVATE)
 was reviewed after it was built, from the requirements and the
-architecture and interface documents alone. The review ran a cycle model of the job slots with the hazard rule and issue priority
-stated under Slots and arbitration, calibrated against the measured
+architecture and interface documents alone. The review ran a cycle
+model of the job slots with the hazard rule and issue priority stated
+under Slots and arbitration, calibrated against the measured
 figures of test ``seq_large``, fed it the ladders' vector reads and writes
 for random, all-zero and alternating exponent bits, alone and next to
 another context, and checked the ladder values and the ``p·q`` check on

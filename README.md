@@ -8,16 +8,16 @@ while the others keep working. It is written in Verilog-2005 for one 96 MHz
 clock on IHP SG13G2.
 
 ```
- AXI4-Lite ─► host port ─► context manager ─┬─► exponentiation controller
-   (regs, queues, irq)                       ├─► key setup ─► key store
-                                             │
-           job slots 0, 1, 2 ◄───────────┘    service slot 3 ◄─ key setup
-                         └──────► sequencer ◄────────┘
+ AXI4-Lite ─► host port ─► context manager ─┬─► exponentiation controller ─┐
+   (regs, queues, irq)                      └─► key setup ─► key store     │
+                                                    │                      │
+    service slot 3 ◄────────────────────────────────┘   job slots 0, 1, 2 ◄┘
+           └───────────────────► sequencer ◄────────────────────┘
                                      │ one lane operation per cycle
-                      ┌──────────────┴───────────────┐
-  forward converter ─►│ lane array: L lanes, tree,   │─► reverse converter
-          ▲           │ check units                  │         │
-          └───────────┴──────── AXI4 master (64-bit) ◄─────────┘
+                       ┌─────────────┴──────────────────┐
+  forward converter ─► │ lane array: L lanes, tree,     │─► reverse converter
+          ▲            │ check units                    │           │
+          └────────────┴──────── AXI4 master (64-bit) ◄─────────────┘
 ```
 
 ## Features
@@ -96,7 +96,8 @@ other builds. The bound checkers in
   the hierarchical paths that its zeroization check reads. Every
   RSA_PRIVATE result is checked against the model and against the
   signature that the cryptography package made, and `crt_timing` checks
-  that a private job takes the same number of cycles for every dp and dq.
+  that a private job takes the same number of cycles for each of the dp
+  and dq patterns it tries.
 - `scripts/gen_vectors.py` writes the keys, CRT parameters and PKCS#1
   v1.5 signatures in `dv/tests/cases/` with the cryptography package, for
   every size and for corner keys (N at the top of its size, e = 3, e =
@@ -122,13 +123,15 @@ other builds. The bound checkers in
   tests. In the table as committed, 27 rows are killed, rows 2 and 22 are
   proved equivalent by SymbiYosys, and row 16 is waived with
   its reason. Rows whose lines have left the RTL were dropped, and rows 32
-  to 36 were drawn in their place with the same script.
+  to 36 were drawn in their place with the same script. Row 34 was
+  dropped in turn, because its line sat in key setup's conversion
+  bus-error path, which could never be taken and was removed.
 
 ## Measured results
 
 Figures are clock cycles, printed by the tests on lines starting with
 `MEASURE` (`make test`, which runs `scripts/run_tests.sh`). The targets are
-those of the requirements.
+the block's specified figures.
 
 | figure | build | measured | target | measured by |
 | --- | --- | --- | --- | --- |
@@ -160,8 +163,8 @@ top, three runs at a time, and the top in one more run with the units as
 black boxes. The netlists are then joined and the whole block is timed
 flat with the same SDC (`syn/sjp.sdc`, 10.417 ns, input and output delays
 on every port) at the slow and fast corners. High-fanout nets are buffered
-first, as the flow does after placement, because unbuffered they put the
-worst setup slack at -7.3 ns. The run took 47 minutes on 3 cores.
+first, as the flow does after placement, because unbuffered they dominate
+the worst setup paths. The run took 47 minutes on 3 cores.
 
 | figure | measured by `make synth` |
 | --- | --- |
@@ -178,11 +181,10 @@ placed, so clocks are ideal and wire loads come from the library's
 wire-load model. Every hold failure is a flip-flop that drives an SRAM
 address, data or enable pin directly, and is left to the hold repair that
 follows clock-tree synthesis. `make synth` now also reports hold at the
-slow corner, which is worse than at the fast corner because the macros'
-hold times are longer there, but the figures above come from the run
-before that report was added. They also predate the removal of key
-setup's conversion bus-error path, which could never be taken. The
-unit-level flow is `make synth-unit
+slow corner, but the figures above come from the run before that report
+was added, so no slow-corner hold figure is given. They also predate the
+removal of key setup's conversion bus-error path, which could never be
+taken. The unit-level flow is `make synth-unit
 TOP=<module>`.
 
 ## Known issues
@@ -195,15 +197,25 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   ladders stay there until they are overwritten (case 28 of
   `doc/design_review.rst`). No port reads that RAM.
 - No layout has been run. Hold fails at the SRAM macro inputs in the
-  synthesis timing (9,868 endpoints, -0.316 ns at the fast corner and
-  worse at the slow one), which is left to hold repair after clock-tree
-  synthesis. The worst setup paths, from a sequencer slot's state through
+  synthesis timing (9,868 endpoints, -0.316 ns at the fast corner), which
+  is left to hold repair after clock-tree synthesis. The worst setup paths, from a sequencer slot's state through
   the lane arbiter's round-robin grant into the product request registers,
   pass with +0.536 ns before placement and may fail after it. Registering
   the grant would cost a cycle per product and has not been done.
-- CI takes about 65 minutes on 8 cores, above the 30 minutes aimed for. The top-level models take about 23 minutes to compile and the
-  private top-level tests up to about 10 minutes each to run, so a machine
-  with 2 cores would take several times as long.
+- CI takes about 65 minutes on 8 cores, above the 30 minutes aimed for.
+  The top-level models take about 23 minutes to compile and the private
+  top-level tests up to about 10 minutes each to run, so a machine with 2
+  cores would take several times as long.
+- A chain of dependent 2,048-bit products in one job slot, each reading
+  the one before, takes 349 cycles issue to issue (`make test`, test
+  `seq_large`), above 340. The 340-cycle target is met by the products of
+  an RSA_PUBLIC job (315.5 cycles), whose ladder offers two independent
+  products per step, and that is the figure listed above.
+- `make pnr` does not exist yet, and the synthesized netlist has not been
+  simulated, neither with a top-level test nor from unknown state in
+  Icarus.
+- The two equivalent mutant rows (2 and 22) are proved with SymbiYosys on
+  a miter of the original and the mutated unit, not with eqy or mcy.
 - A job of a small size class running beside jobs of a large class gets
   its products at the round-robin rate of the lane arbiter, one product
   per slot in turn, so its short products wait behind the long ones and
@@ -214,5 +226,16 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   later row that mutates one of those files and needs a proof must extend
   that list.
 - An RSA_PRIVATE job that passes its verify takes about 4,100 cycles more
-  (large build) than one that fails it, for the final conversion and
-  write. This shows only the outcome, which the status reports anyway.
+  (large build, `make test`, test `top_large_crt_timing`) than one that
+  fails it, for the final conversion and write. This shows only the
+  outcome, which the status reports anyway.
+- If a fault put key setup's load sequencer into an unused state encoding,
+  its default arm returns it to idle without ending the load, so the load
+  would never complete. Key setup's own state machine returns to reset and
+  zeroizes instead, which suits a secure element better.
+- The specification does not state the outcome where two requests meet
+  in one cycle: an AXI4-Lite read and write together (a CPL_DATA read with
+  a CPL_POP write), a write-one-to-clear of ERROR or IRQ_STAT.OVERFLOW in
+  the cycle a refused push sets it, a CPL_POP in the cycle a completion is
+  queued, and an abort accepted in the cycle a commit swaps or a job
+  issues.
