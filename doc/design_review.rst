@@ -29,8 +29,9 @@ severity, the fix and the test or run that covers it.
        ``M_i + 1`` and every key failed its check.
      - data corruption
      - Every equality test makes both sides canonical first.
-     - tests ``lane_*`` (check unit with values below ``c``) and ``keys_*``
-       (bank check)
+     - tests ``lane_*`` (check unit with values below ``c``), ``keys_*``
+       (bank check) and ``seq_*`` (the verify check on pseudo-residues of
+       ``c + jN``)
    * - 3
      - Key setup was capped at 3/8 of the lanes but never guaranteed a
        share, so under load from 15 contexts the review estimated 48,000 to

@@ -83,7 +83,8 @@ block through a two-stage synchronizer. Call the first rising edge of
 low after edges 1 and 2, can rise after edge 3, and the slave accepts its
 first register access at edge 4 at the earliest. An access presented in
 the first cycle after reset therefore waits for ``awready`` or
-``arready`` and completes normally, and every register reads its reset value.
+``arready`` and completes normally, and every register reads its reset
+value.
 
 Reset clears every queue, every context and every bank, so all contexts
 are empty afterwards. The block then runs its initialization on its own.
