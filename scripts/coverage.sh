@@ -37,24 +37,20 @@ tests="$build/tests"
 mkdir -p "$out"
 start=$(date +%s)
 
+source scripts/lib.sh
 declare -A known
-while IFS='|' read -r name reason; do
-  name=$(echo "$name" | xargs)
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  known[$name]=$(echo "$reason" | xargs)
-done < dv/known_failures.list
+read_known || exit 1
 
 # Every test of the list needs data from a passing run that is newer than the
 # sources. A failing test listed in dv/known_failures.list is left out.
 failed=0
 dats=()
 while IFS='|' read -r name _; do
-  name=$(echo "$name" | xargs)
+  name=$(trim "$name")
   [[ -z "$name" || "$name" == \#* ]] && continue
   dat="$tests/$name.dat"
   log="$tests/$name.log"
-  if ! [[ "$(cat "$tests/$name.rc" 2> /dev/null)" == 0 ]] \
-      || ! grep -Eq "^[0-9]+ passed, 0 failed" "$log" 2> /dev/null; then
+  if ! run_passed "$tests/$name.rc" "$log"; then
     if [[ -n "${known[$name]:-}" ]]; then
       echo "KNOWN $name: not merged, ${known[$name]}"
     else

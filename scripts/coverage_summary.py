@@ -86,6 +86,7 @@ def main():
     files = defaultdict(lambda: [0, 0])
     missed = []
     covers = []
+    reached = []
     for (name, line, column, kind, comment), count in sorted(points.items()):
         if kind == "user" or kind == "covergroup":
             if name.startswith("dv/"):
@@ -99,6 +100,11 @@ def main():
         if hit:
             used.update(hit)
             totals[unit][4] += 1
+            # a point that an exclusion calls unreachable must not be reached
+            partial = [number for path, first, last, point, number in exclusions
+                       if number in hit and not (first == 1 and last == 1000000)]
+            if count > 0 and partial:
+                reached.append(f"{name}:{line} {kind} {comment} (exclusion {partial[0]})")
             continue
         slot = 0 if kind == "line" else 2
         for group in (unit, "total"):
@@ -110,13 +116,11 @@ def main():
             missed.append(f"{name}:{line} {kind} {comment}")
     totals["total"][4] = sum(totals[unit][4] for unit in totals if unit != "total")
 
-    # a source outside the simulation file list needs a whole-file exclusion
+    # every source needs points in the data or a whole-file exclusion
     seen = {name for name, *_ in points}
-    with open("rtl/sjp.f") as listing:
-        simulated = {"rtl/" + line.strip() for line in listing if line.strip().endswith(".v")}
     unmeasured = []
     for name in sorted(glob.glob("rtl/**/*.v", recursive=True)):
-        if name in seen or name in simulated:
+        if name in seen:
             continue
         whole = [number for path, first, last, point, number in exclusions
                  if path == name and first == 1 and last == 1000000 and not point]
@@ -175,10 +179,13 @@ def main():
     if absent:
         print("FAIL: cover points of the test plan missing from the data")
     for name in unmeasured:
-        print(f"FAIL: {name} is in no testbench and has no exclusion")
-    if not lines:
-        print("FAIL: no RTL coverage points in the data")
-    return 0 if ok and not unhit and not absent and not unmeasured and lines else 1
+        print(f"FAIL: {name} has no coverage points in the data and no whole-file exclusion")
+    for name in reached:
+        print(f"FAIL: excluded point reached: {name}")
+    if not lines or not branches:
+        print("FAIL: no RTL line or branch points in the data")
+    return 0 if (ok and not unhit and not absent and not unmeasured and not reached and lines
+                 and branches) else 1
 
 
 if __name__ == "__main__":

@@ -483,7 +483,9 @@ MIN_LIMIT = 60
 MAX_WAIVERS = 2
 # A failure, an assertion or the testbench's own cycle watchdog kills a row. A
 # build error, a crash or the wall-clock limit never does.
-FAILURE = re.compile(r"\bFAIL|TIMEOUT|%Error|%Fatal|Assertion failed|\b[1-9][0-9]* failed")
+FAILURE = re.compile(r"\bFAIL|%Error|%Fatal|Assertion failed|\b[1-9][0-9]* failed")
+# a model that stops because it did not converge has crashed, it has not failed a check
+CRASH = re.compile(r"didn't converge|DIDNOTCONVERGE")
 PROOF_FILE = "dv/formal/sjp_mutant_equiv.sv"
 
 
@@ -642,6 +644,17 @@ def first_line(log, pattern):
     return ""
 
 
+def clean_summary(log):
+    """True when the last 'N passed, M failed' line of a log has N above 0 and M 0."""
+    last = None
+    with open(log, errors="replace") as handle:
+        for text in handle:
+            found = re.match(r"([0-9]+) passed, ([0-9]+) failed", text)
+            if found:
+                last = found
+    return bool(last) and int(last.group(1)) > 0 and int(last.group(2)) == 0
+
+
 # The coverage flags of make test, so that the generated code matches its models and
 # their objects can be reused. Set by run().
 COVERAGE_FLAGS = ""
@@ -733,7 +746,10 @@ def simulate(source, objdir, entry, log, limit):
             f", after {failure}" if failure else "")
     if code < 0:
         return "error", seconds, f"model stopped by signal {-code}"
-    if code == 0 and first_line(log, r"^[0-9]+ passed, 0 failed"):
+    crash = first_line(log, CRASH)
+    if crash:
+        return "error", seconds, crash
+    if code == 0 and clean_summary(log):
         return "pass", seconds, ""
     if failure:
         return "fail", seconds, failure
@@ -798,6 +814,12 @@ def run(args):
     rows = read_table(args.table)
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
+    if not rows:
+        print(f"mutants failed: no row of {args.table} to run")
+        return 1
+    if not args.only and len(rows) != TOTAL:
+        print(f"mutants failed: {args.table} has {len(rows)} rows, {TOTAL} are required")
+        return 1
 
     # Every build and every mutant comes from this one copy, so that edits made to the
     # tree during the run reach none of them. The last run's baseline models are kept

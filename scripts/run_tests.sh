@@ -11,15 +11,13 @@ mkdir -p "$build/tests" "$build/obj"
 # every test writes line, branch and cover-point data for make coverage
 coverage=$(bash scripts/coverage.sh --config "$build") || exit 1
 
+source scripts/lib.sh
 declare -A known
-while IFS='|' read -r name reason; do
-  name=$(echo "$name" | xargs)
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  known[$name]=$(echo "$reason" | xargs)
-done < dv/known_failures.list
+read_known || exit 1
+[[ -f dv/tests.list ]] || { echo "FAIL: dv/tests.list is missing"; exit 1; }
 
 # object folders are keyed by the sources' contents as well as the command
-tree_key=$(cat rtl/include/* rtl/*/*.v dv/checkers/*.sv dv/unit/*/*.sv dv/tb/*.sv dv/tb/*/* \
+tree_key=$(cat rtl/*.f rtl/include/* rtl/*/*.v dv/checkers/*.sv dv/unit/*/*.sv dv/tb/*.sv dv/tb/*/* \
   2> /dev/null | md5sum | cut -c1-8)
 
 # fields: name | top module | parameters | sources | run arguments | extra Verilator flags
@@ -28,10 +26,10 @@ declare -A binary runargs_of objdir_of
 builds="$build/tests/builds"
 : > "$builds"
 while IFS='|' read -r name top params sources runargs vflags; do
-  name=$(echo "$name" | xargs)
+  name=$(trim "$name")
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ "$name" =~ $filter ]] || continue
-  top=$(echo "$top" | xargs)
+  top=$(trim "$top")
   key=$(echo "$tree_key $top $params $sources $vflags $coverage" | md5sum | cut -c1-12)
   objdir="$build/obj/$top-$key"
   names+=("$name")
@@ -46,6 +44,11 @@ while IFS='|' read -r name top params sources runargs vflags; do
       "--top-module $top -Mdir $objdir > $objdir.build.log 2>&1" >> "$builds"
   fi
 done < dv/tests.list
+if [[ ${#names[@]} -eq 0 ]]; then
+  echo "FAIL: no test of dv/tests.list matches '$filter'"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
 # Builds run in parallel, two compiler jobs each. They start from the end of
 # the list, because the top-level models come last and take longest.
@@ -75,16 +78,16 @@ for name in "${names[@]}"; do
   log="$build/tests/$name.log"
   if [[ -n "${build_failed[$name]:-}" ]]; then
     result="build failed, see ${build_failed[$name]}"
-  elif [[ "$(cat "$build/tests/$name.rc" 2> /dev/null)" == 0 ]] \
-      && grep -Eq "^[0-9]+ passed, 0 failed" "$log"; then
+  elif run_passed "$build/tests/$name.rc" "$log"; then
     echo "PASS $name $(grep -h '^MEASURE' "$log" | tr '\n' ' ')"
+    [[ -n "${known[$name]:-}" ]] && echo "  $name passes but is listed in dv/known_failures.list"
     passed=$((passed + 1))
     continue
   else
     result="see $log"
   fi
   if [[ -n "${known[$name]:-}" ]]; then
-    echo "KNOWN $name: ${known[$name]}"
+    echo "KNOWN $name: ${known[$name]} ($result)"
     known_count=$((known_count + 1))
   else
     echo "FAIL $name ($result)"
@@ -94,5 +97,11 @@ for name in "${names[@]}"; do
 done
 
 echo "known failures: $known_count"
+if [[ "$filter" == . ]]; then
+  for name in "${!known[@]}"; do
+    [[ "$name" == formal_* || -n "${binary[$name]:-}" ]] \
+      || echo "  dv/known_failures.list names $name, which is no test"
+  done
+fi
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -12,6 +12,8 @@ arb
 # push. For that task dc2 shrinks the AIG once and CaDiCaL solves the frames,
 # which is faster here than the default solver.
 [options]
+# an undecided task ends TIMEOUT, which make formal counts as a failure
+timeout 2400
 banks: mode bmc
 banks: depth 12
 states: mode bmc
