@@ -486,7 +486,24 @@ MAX_WAIVERS = 2
 FAILURE = re.compile(r"\bFAIL|%Error|%Fatal|Assertion failed|\b[1-9][0-9]* failed")
 # a model that stops because it did not converge has crashed, it has not failed a check
 CRASH = re.compile(r"didn't converge|DIDNOTCONVERGE")
-PROOF_FILE = "dv/formal/sjp_mutant_equiv.sv"
+# A row listed as equivalent keeps its eqy match and partition rules here.
+PROOF_RULES = "dv/formal/sjp_mutant_equiv_{id}.eqy"
+# sat proves the combinational partitions quickly, and PDR finds the invariant
+# that a partition with an unmatched register needs.
+PROOF_STRATEGIES = """
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr
+"""
+
+
+# The flags that scripts/run_tests.sh adds to the top-level models, so that their
+# objects can be reused here
+TOP_LEVEL_FLAGS = "-fno-inline-funcs-eager -fno-expand"
 
 
 def test_entry(test, tree=ROOT):
@@ -500,7 +517,8 @@ def test_entry(test, tree=ROOT):
                 fields[4] = re.sub(r"\s*\+TEST=\S+", "", fields[4])
             elif fields[0] != name:
                 continue
-            return fields[1], fields[2], fields[3], " ".join([fields[4]] + extra), fields[5]
+            flags = fields[5] + (" " + TOP_LEVEL_FLAGS if fields[1] == "tb_sjp_top" else "")
+            return fields[1], fields[2], fields[3], " ".join([fields[4]] + extra), flags
     return None
 
 
@@ -764,39 +782,72 @@ def copy_tree(origin, target):
         shutil.copytree(os.path.join(origin, folder), os.path.join(target, folder))
 
 
-def prove(row, line, base_source, folder):
-    """Runs the row's equivalence harness with SymbiYosys. Returns (passed, detail)."""
-    harness = os.path.join(base_source, PROOF_FILE)
-    top = f"sjp_mutant_equiv_{row['id']}"
-    with open(harness) as handle:
-        if not re.search(rf"^\s*module\s+{top}\b", handle.read(), re.M):
-            return False, f"no module {top} in {PROOF_FILE}"
+def design_script(source, module):
+    """Reads the unit from a tree with every register starting at its reset value, because
+    nothing in the design relies on a power-up value."""
+    return (f"read_slang -F {os.path.join(source, 'rtl', 'sjp.f')} --top {module}\n"
+            f"prep -top {module}\n"
+            f"sim -clock clk -resetn rst_n -rstlen 2 -n 1 -w {module}\n")
+
+
+def run_group(arguments, cwd, log, limit):
+    """Like command(), but a time-out stops every process the command started."""
+    with open(log, "w") as out:
+        process = subprocess.Popen(arguments, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            return None
+
+
+def prove(row, base_source, folder, jobs):
+    """Proves the mutated unit under folder/src equivalent to the baseline with eqy.
+    Returns (passed, detail)."""
+    name = PROOF_RULES.format(id=row["id"])
+    rules = os.path.join(base_source, name)
+    if not os.path.exists(rules):
+        return False, f"no {name}"
     with open(os.path.join(base_source, row["file"])) as handle:
-        text = handle.read()
-    module = re.search(r"^\s*module\s+(\w+)", text, re.M).group(1)
+        module = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M).group(1)
+    with open(rules) as handle:
+        extra = handle.read()
+
+    folder = os.path.abspath(folder)
     proof = os.path.join(folder, "proof")
-    os.makedirs(proof, exist_ok=True)
-    mutant = os.path.join(proof, f"{module}_mutant.v")
-    with open(mutant, "w") as handle:
-        handle.write(re.sub(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant",
-                            mutated(row, line, text), count=1, flags=re.M))
-    config = os.path.join(proof, "equiv.sby")
-    include = os.path.join(base_source, "rtl", "include")
+    shutil.rmtree(proof, ignore_errors=True)
+    os.makedirs(proof)
+    config = os.path.join(proof, "equiv.eqy")
     with open(config, "w") as handle:
-        handle.write(f"[options]\nmode prove\ndepth 2\n\n[engines]\nsmtbmc yices\n\n[script]\n"
-                     f"read_slang -I {include} --top {top} {harness} "
-                     f"{os.path.join(base_source, row['file'])} {mutant}\n"
-                     f"prep -top {top}\n")
-    log = os.path.join(proof, "sby.log")
-    code = command(["sby", "-f", config], proof, log, PROOF_LIMIT)
-    status_file = os.path.join(proof, "equiv", "status")
-    status = ""
-    if os.path.exists(status_file):
-        with open(status_file) as handle:
-            status = handle.read().strip()
-    if code == 0 and status.startswith("PASS"):
-        return True, f"{top} proved by k-induction"
-    return False, f"{top}: {status or 'no status'}, see {os.path.relpath(log, ROOT)}"
+        handle.write(f"[gold]\n{design_script(base_source, module)}\n"
+                     f"[gate]\n{design_script(os.path.join(folder, 'src'), module)}\n"
+                     f"{extra}\n{PROOF_STRATEGIES}")
+    log = os.path.join(proof, "eqy.log")
+    code = run_group(["eqy", "-f", "-j", str(jobs), "-d", "equiv", config], proof, log,
+                     PROOF_LIMIT)
+    where = os.path.relpath(log, ROOT)
+    if code is None:
+        return False, f"eqy over the {PROOF_LIMIT} s limit, see {where}"
+    # every partition must report its own PASS, so that an empty split proves nothing
+    work = os.path.join(proof, "equiv")
+    targets = os.path.join(work, "summary_targets.list")
+    partitions, failed = 0, []
+    if os.path.exists(targets):
+        with open(targets) as handle:
+            for target in handle.read().split():
+                partitions += 1
+                status = os.path.join(work, target)
+                if not os.path.exists(status) or not open(status).read().startswith("PASS"):
+                    failed.append(target.split("/")[1])
+    missing = first_line(log, r"Cannot find (first |second )?entity")
+    if code == 0 and os.path.exists(os.path.join(work, "PASS")) and partitions and not failed:
+        seconds = first_line(log, r"Elapsed clock time").split()[-1].strip("()")
+        return True, f"proved by eqy, {partitions} partitions in {seconds} s"
+    detail = f"{len(failed)} of {partitions} partitions not proved, first {failed[0]}" \
+        if failed else f"eqy exit code {code}"
+    return False, detail + (f", {missing}" if missing else "") + f", see {where}"
 
 
 def run(args):
@@ -954,8 +1005,8 @@ def run(args):
         if verdict == "error":
             return "ERROR", seconds, detail
         if kind == "equivalent":
-            proved, detail = on_cores(1, (2, 1, index), prove, row, line, base_source, folder,
-                                      step=(row["id"], "proof"))
+            proved, detail = on_cores(2, (2, 1, index), prove, row, base_source, folder,
+                                      min(2, cores), step=(row["id"], "proof"))
             return ("EQUIVALENT" if proved else "ERROR"), seconds, detail + unchanged
         if kind == "waived":
             return "WAIVED", seconds, reason + unchanged

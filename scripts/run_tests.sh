@@ -20,6 +20,12 @@ read_known || exit 1
 tree_key=$(cat rtl/*.f rtl/include/* rtl/*/*.v dv/checkers/*.sv dv/unit/*/*.sv dv/tb/*.sv dv/tb/*/* \
   2> /dev/null | md5sum | cut -c1-8)
 
+# The top-level testbench runs every test from one initial block, which gcc takes
+# some 20 minutes to compile once every task, function and wide operation is
+# expanded into it. We keep functions out of line and wide operations as library
+# calls on these models. scripts/mutants.py adds the same flags.
+top_level_flags="-fno-inline-funcs-eager -fno-expand"
+
 # fields: name | top module | parameters | sources | run arguments | extra Verilator flags
 names=()
 declare -A binary runargs_of objdir_of
@@ -30,6 +36,7 @@ while IFS='|' read -r name top params sources runargs vflags; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ "$name" =~ $filter ]] || continue
   top=$(trim "$top")
+  [[ "$top" == tb_sjp_top ]] && vflags="$vflags $top_level_flags"
   key=$(echo "$tree_key $top $params $sources $vflags $coverage" | md5sum | cut -c1-12)
   objdir="$build/obj/$top-$key"
   names+=("$name")

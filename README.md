@@ -121,7 +121,7 @@ other builds. The bound checkers in
 - `dv/mutants.tsv` lists 30 deliberate one-line faults, which
   `make mutants` applies to copies of the RTL and runs against their
   tests. In the table as committed, 27 rows are killed, rows 2 and 22 are
-  proved equivalent by SymbiYosys, and row 16 is waived with
+  proved equivalent by eqy, and row 16 is waived with
   its reason. Rows whose lines have left the RTL were dropped, and rows 32
   to 36 were drawn in their place with the same script. Row 34 was
   dropped in turn, because its line sat in key setup's conversion
@@ -214,17 +214,11 @@ listed in `dv/known_failures.list`), or a feature not yet built.
 - `make pnr` does not exist yet, and the synthesized netlist has not been
   simulated, neither with a top-level test nor from unknown state in
   Icarus.
-- The two equivalent mutant rows (2 and 22) are proved with SymbiYosys on
-  a miter of the original and the mutated unit, not with eqy or mcy.
 - A job of a small size class running beside jobs of a large class gets
   its products at the round-robin rate of the lane arbiter, one product
   per slot in turn, so its short products wait behind the long ones and
   it runs several times slower than alone. This follows from the
   specification's arbitration and has not been measured by a test.
-- The equivalence proof of mutant row 22 reads the exponentiation
-  controller's files through a fixed include list in its harness, so a
-  later row that mutates one of those files and needs a proof must extend
-  that list.
 - An RSA_PRIVATE job that passes its verify takes about 4,100 cycles more
   (large build, `make test`, test `top_large_crt_timing`) than one that
   fails it, for the final conversion and write. This shows only the
