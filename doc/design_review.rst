@@ -71,7 +71,9 @@ severity, the fix and the test or run that covers it.
      - A KEY_LOAD waiting for key setup held back the jobs behind it.
      - starvation
      - Loads leave the per-context job order.
-     - tests ``ctxmgr_*`` and ``top_*_perf_half_rate``
+     - tests ``ctxmgr_*``, ``top_*_perf_half_rate`` and ``top_*_two_loaders``
+       (two contexts load while both keep signing, and a load waits on
+       key setup busy with the other)
    * - 9
      - Without a write-after-write rule a zeroize could run before an
        aborted load's late constant writes landed.

@@ -109,7 +109,9 @@ module tb_sjp_top;
   for (genvar l = 0; l < LANES; l++) begin : g_cram_probe
     always @(negedge clk) begin
       if (cram_probe_bank >= 0) begin
-        int count = 0;
+        // a block variable is static, so it is cleared here and not in its declaration
+        int count;
+        count = 0;
         for (int w = 0; w < CRAM_BANK_WORDS; w++)
         if (dut.u_lane_array.g_lane[l].u_lane.u_cram.g_model.ram_array[
                   CRAM_BANK + cram_probe_bank * CRAM_BANK_WORDS + w] !== '0)
@@ -181,6 +183,8 @@ module tb_sjp_top;
   `include "tests/sjp_perf_tests.svh"
   `include "tests/sjp_bound_tests.svh"
   `include "tests/sjp_private_tests.svh"
+  `include "tests/sjp_bank_tests.svh"
+  `include "tests/sjp_abort_tests.svh"
 
   task automatic run_test(string name);
     int errors_before = error_count;
@@ -231,6 +235,13 @@ module tb_sjp_top;
       "perf_crt_2048": test_perf_crt_2048();
       "perf_crt_key_setup_loaded": test_perf_crt_key_setup_loaded();
       "crt_timing": test_crt_timing();
+      "two_loaders": test_two_loaders();
+      "zeroize_after_commit": test_zeroize_after_commit();
+      "private_key_fields": test_private_key_fields();
+      "exponents_all_classes": test_exponents_all_classes();
+      "abort_cpl_full": test_abort_cpl_full();
+      "abort_neighbours": test_abort_neighbours();
+      "random_abort": test_random_abort();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     env.sb.report_left();
