@@ -78,9 +78,8 @@ after it. `make synth` is not part of CI.
 
 `dv/tests.list` names every test, and `make test` builds each with
 Verilator and runs it with assertions on, from random initial state, on a
-fixed seed, and writes its coverage data. The last run passed all 97
-tests with no known failure, in 47 minutes on 6 of 8 cores shared with
-other builds. The bound checkers in
+fixed seed, and writes its coverage data. The last run passed all 114
+tests with no known failure, in about 31 minutes on 8 cores. The bound checkers in
 `dv/checkers/` hold the concurrent assertions of every unit.
 
 - Unit testbenches for the lane array, the sequencer with the lane array,
@@ -97,7 +96,10 @@ other builds. The bound checkers in
   RSA_PRIVATE result is checked against the model and against the
   signature that the cryptography package made, and `crt_timing` checks
   that a private job takes the same number of cycles for each of the dp
-  and dq patterns it tries.
+  and dq patterns it tries. The key rotation and abort tests (two
+  contexts loading beside signing ones, zeroization after a commit, abort
+  with the completion queue full, abort beside busy neighbours, random
+  traffic with aborts) are described in `dv/testplan.rst`.
 - `scripts/gen_vectors.py` writes the keys, CRT parameters and PKCS#1
   v1.5 signatures in `dv/tests/cases/` with the cryptography package, for
   every size and for corner keys (N at the top of its size, e = 3, e =
@@ -116,16 +118,16 @@ other builds. The bound checkers in
   of the line points and of the branch points of the RTL, after the
   exclusions in `dv/coverage_exclusions.list`, and every cover point in
   the data and in `dv/testplan.rst` hit. The last run measured
-  98.5% of the line points and 98.5% of the branch points, and hit all 47
+  98.8% of the line points and 98.7% of the branch points, and hit all 47
   cover points.
 - `dv/mutants.tsv` lists 30 deliberate one-line faults, which
   `make mutants` applies to copies of the RTL and runs against their
-  tests. In the table as committed, 27 rows are killed, rows 2 and 22 are
-  proved equivalent by eqy, and row 16 is waived with
-  its reason. Rows whose lines have left the RTL were dropped, and rows 32
-  to 36 were drawn in their place with the same script. Row 34 was
-  dropped in turn, because its line sat in key setup's conversion
-  bus-error path, which could never be taken and was removed.
+  tests. The last run (9 minutes on 8 cores) killed 27 rows and proved
+  rows 2 and 22 equivalent with eqy, and row 16 is waived with its
+  reason. Rows whose lines have left the RTL were dropped, and rows 32 to
+  36 were drawn in their place with the same script. Row 34 was dropped
+  in turn, because its line sat in key setup's conversion bus-error path,
+  which could never be taken and was removed.
 
 ## Measured results
 
@@ -144,6 +146,9 @@ the block's specified figures.
 | key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,448 | 25,000 | test `top_large_perf_key_setup_loaded` |
 | busy context's product rate while another context loads and commits 2,048-bit public keys, share of its unloaded rate | large | 0.75 or more | 0.5 | test `top_large_perf_half_rate` |
 | the same, three busy contexts | small | 0.70 or more | 0.5 | test `top_small_perf_half_rate` |
+| busy context's job rate while two other contexts load and commit 2,048-bit keys (one public, one private), share of its unloaded rate | large | 0.98 or more | 0.5 | test `top_large_two_loaders` |
+| the same | small | 0.98 or more | 0.5 | test `top_small_two_loaders` |
+| busy context's product rate while another context's load and job are aborted, share of its unloaded rate | large | 0.99 or more | 0.5 | test `top_large_abort_neighbours` |
 | key setup of a 2,048-bit private key, no other traffic | large | 7,692 | | test `keys_private_large` |
 | key setup of a 2,048-bit public key, no other traffic | large | 3,520 | | test `keys_large` |
 | 2,048-bit product, ladder of two dependent products per step | large | 315 | | test `seq_large` |
@@ -198,14 +203,15 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   `doc/design_review.rst`). No port reads that RAM.
 - No layout has been run. Hold fails at the SRAM macro inputs in the
   synthesis timing (9,868 endpoints, -0.316 ns at the fast corner), which
-  is left to hold repair after clock-tree synthesis. The worst setup paths, from a sequencer slot's state through
-  the lane arbiter's round-robin grant into the product request registers,
-  pass with +0.536 ns before placement and may fail after it. Registering
+  is left to hold repair after clock-tree synthesis. The worst setup
+  paths, from a sequencer slot's state through the lane arbiter's
+  round-robin grant into the product request registers, pass with +0.536 ns before placement and may fail after it. Registering
   the grant would cost a cycle per product and has not been done.
-- CI takes about 65 minutes on 8 cores, above the 30 minutes aimed for.
-  The top-level models take about 23 minutes to compile and the private
-  top-level tests up to about 10 minutes each to run, so a machine with 2
-  cores would take several times as long.
+- CI takes about 49 minutes on 8 cores (`make test` about 31, lint and
+  elab 7, `make mutants` 9, formal and coverage 3), above the 30 minutes
+  aimed for.
+  The private top-level tests take up to about 10 minutes each to run,
+  and a machine with 2 cores would take several times as long.
 - A chain of dependent 2,048-bit products in one job slot, each reading
   the one before, takes 349 cycles issue to issue (`make test`, test
   `seq_large`), above 340. The 340-cycle target is met by the products of
@@ -214,6 +220,13 @@ listed in `dv/known_failures.list`), or a feature not yet built.
 - `make pnr` does not exist yet, and the synthesized netlist has not been
   simulated, neither with a top-level test nor from unknown state in
   Icarus.
+- Test gaps that remain: no concurrent assertion ties a product's bank
+  to the bank its job pinned (only the exponentiation controller's unit
+  testbench compares them), the private corner cases do not run at every
+  size (bases 0 and 1 and e = 1 and all ones only at 1,024 bits, N-1 up
+  to 2,048 bits, N at the top of its size at 1,024, 2,048 and 4,096
+  bits), and `abort_load` accepts OK or ABORTED without showing that its
+  abort landed in mid-load.
 - A job of a small size class running beside jobs of a large class gets
   its products at the round-robin rate of the lane arbiter, one product
   per slot in turn, so its short products wait behind the long ones and
