@@ -4,6 +4,7 @@ mem/sjp_fifo.v
 mem/sjp_ram_1r1w.v
 mem/sjp_ram_sp.v
 mem/sjp_ram_2r1w.v
+lanes/sjp_lane_delay.v
 lanes/sjp_lane_mac.v
 lanes/sjp_lane_reduce.v
 lanes/sjp_lane.v

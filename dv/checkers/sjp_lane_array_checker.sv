@@ -230,3 +230,33 @@ bind sjp_lane_array sjp_lane_array_checker #(
     .rc_rd_addr(rc_rd_addr),
     .lane_pipe_write(lane_pipe_write)
 );
+
+// Fold reducer bound, bound into every sjp_lane_reduce
+module sjp_lane_reduce_checker #(
+    parameter FINAL_FOLD = 0
+) (
+    clk,
+    fold3_carry
+);
+
+  input logic clk;
+  input logic fold3_carry;
+
+  // The reducer has no reset, so its folds hold arbitrary values until three
+  // edges have passed the first input through them.
+  logic [1:0] settle_count = 2'd0;
+
+  always @(posedge clk) if (settle_count != 2'd3) settle_count <= settle_count + 2'd1;
+
+  // without a fourth fold, the third must end below 2^32
+  a_fold3_below_word :
+  assert property (@(posedge clk) settle_count == 2'd3 && FINAL_FOLD == 0 |-> !fold3_carry);
+
+endmodule
+
+bind sjp_lane_reduce sjp_lane_reduce_checker #(
+    .FINAL_FOLD(FINAL_FOLD)
+) u_sjp_lane_reduce_checker (
+    .clk(clk),
+    .fold3_carry(reduce_fold3[WORD])
+);

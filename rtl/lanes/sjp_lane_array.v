@@ -158,18 +158,18 @@ module sjp_lane_array #(
     array_op_s1[LOP_BUS_LANE+:LANE_W],
     array_op_s1[LOP_BUS+:BUS_BITS]
   };
-  reg [BUS_CONTROL_BITS-1:0] array_bus_control_s2;
-  reg [BUS_CONTROL_BITS-1:0] array_bus_control_s3;
+  wire [BUS_CONTROL_BITS-1:0] array_bus_control_s3;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      array_bus_control_s2 <= {BUS_CONTROL_BITS{1'b0}};
-      array_bus_control_s3 <= {BUS_CONTROL_BITS{1'b0}};
-    end else begin
-      array_bus_control_s2 <= array_bus_control_s1;
-      array_bus_control_s3 <= array_bus_control_s2;
-    end
-  end
+  sjp_lane_delay #(
+      .WIDTH(BUS_CONTROL_BITS),
+      .DEPTH(2),
+      .RESET(1)
+  ) u_bus_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .delay_in(array_bus_control_s1),
+      .delay_out(array_bus_control_s3)
+  );
 
   wire array_bus_from_lane_s3 = array_bus_control_s3[BUS_CONTROL_BITS-1];
   wire [LANE_W-1:0] array_bus_lane_s3 = array_bus_control_s3[BUS_BITS+:LANE_W];
@@ -181,14 +181,17 @@ module sjp_lane_array #(
   end
 
   // converter reads
-  reg [RC_READ_LATENCY:2] array_rc_pipe;
+  sjp_lane_delay #(
+      .WIDTH(1),
+      .DEPTH(RC_READ_LATENCY - 1),
+      .RESET(1)
+  ) u_rc_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .delay_in(array_rc_valid_s1),
+      .delay_out(rc_rd_data_valid)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) array_rc_pipe <= {(RC_READ_LATENCY - 1) {1'b0}};
-    else array_rc_pipe <= {array_rc_pipe[RC_READ_LATENCY-1:2], array_rc_valid_s1};
-  end
-
-  assign rc_rd_data_valid = array_rc_pipe[RC_READ_LATENCY];
   assign rc_rd_data = array_port1_s4;
 
   // adder tree
@@ -200,21 +203,18 @@ module sjp_lane_array #(
     array_op_s1[LOP_SLOT+:2],
     array_op_s1[LOP_MOD_C+:C_BITS]
   };
-  reg [TREE_CONTROL_BITS-1:0] array_tree_control_pipe[2:WRITE_LATENCY];
+  wire [TREE_CONTROL_BITS-1:0] array_tree_control_s11;
 
-  always @(posedge clk or negedge rst_n) begin : array_tree_shift
-    integer stage;
-    if (!rst_n) begin
-      for (stage = 2; stage <= WRITE_LATENCY; stage = stage + 1)
-      array_tree_control_pipe[stage] <= {TREE_CONTROL_BITS{1'b0}};
-    end else begin
-      array_tree_control_pipe[2] <= array_tree_control_s1;
-      for (stage = 3; stage <= WRITE_LATENCY; stage = stage + 1)
-      array_tree_control_pipe[stage] <= array_tree_control_pipe[stage-1];
-    end
-  end
-
-  wire [TREE_CONTROL_BITS-1:0] array_tree_control_s11 = array_tree_control_pipe[WRITE_LATENCY];
+  sjp_lane_delay #(
+      .WIDTH(TREE_CONTROL_BITS),
+      .DEPTH(WRITE_LATENCY - 1),
+      .RESET(1)
+  ) u_tree_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .delay_in(array_tree_control_s1),
+      .delay_out(array_tree_control_s11)
+  );
 
   // The tree always reduces modulo 2^32 - MOD_C, so an operation sending to
   // the tree sets MOD_BCAST to give its lanes the same modulus.
@@ -246,21 +246,18 @@ module sjp_lane_array #(
     array_op_s1[LOP_SLOT+:2],
     array_op_s1[LOP_BUS+:BUS_BITS]
   };
-  reg [CHECK_CONTROL_BITS-1:0] array_check_control_pipe[2:CHECK_STAGE];
+  wire [CHECK_CONTROL_BITS-1:0] array_check_control_s12;
 
-  always @(posedge clk or negedge rst_n) begin : array_check_shift
-    integer stage;
-    if (!rst_n) begin
-      for (stage = 2; stage <= CHECK_STAGE; stage = stage + 1)
-      array_check_control_pipe[stage] <= {CHECK_CONTROL_BITS{1'b0}};
-    end else begin
-      array_check_control_pipe[2] <= array_check_control_s1;
-      for (stage = 3; stage <= CHECK_STAGE; stage = stage + 1)
-      array_check_control_pipe[stage] <= array_check_control_pipe[stage-1];
-    end
-  end
-
-  wire [CHECK_CONTROL_BITS-1:0] array_check_control_s12 = array_check_control_pipe[CHECK_STAGE];
+  sjp_lane_delay #(
+      .WIDTH(CHECK_CONTROL_BITS),
+      .DEPTH(CHECK_STAGE - 1),
+      .RESET(1)
+  ) u_check_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .delay_in(array_check_control_s1),
+      .delay_out(array_check_control_s12)
+  );
 
   sjp_lane_check #(
       .LANES(LANES),
@@ -279,28 +276,37 @@ module sjp_lane_array #(
       .check_fail(check_fail)
   );
 
-  // fences, both kinds in one pipe
+  // fences, both kinds in one pipe that the long fence continues
   localparam FENCE_BITS = 4;
-  reg [FENCE_BITS-1:0] array_fence_pipe[2:FENCE_LONG_LATENCY];
+  wire [FENCE_BITS-1:0] array_fence_s1 = {
+    array_op_valid_s1 && array_op_s1[LOP_FENCE],
+    array_op_s1[LOP_FENCE_LONG],
+    array_op_s1[LOP_SLOT+:2]
+  };
+  wire [FENCE_BITS-1:0] array_fence_short;
+  wire [FENCE_BITS-1:0] array_fence_long;
 
-  always @(posedge clk or negedge rst_n) begin : array_fence_shift
-    integer stage;
-    if (!rst_n) begin
-      for (stage = 2; stage <= FENCE_LONG_LATENCY; stage = stage + 1)
-      array_fence_pipe[stage] <= {FENCE_BITS{1'b0}};
-    end else begin
-      array_fence_pipe[2] <= {
-        array_op_valid_s1 && array_op_s1[LOP_FENCE],
-        array_op_s1[LOP_FENCE_LONG],
-        array_op_s1[LOP_SLOT+:2]
-      };
-      for (stage = 3; stage <= FENCE_LONG_LATENCY; stage = stage + 1)
-      array_fence_pipe[stage] <= array_fence_pipe[stage-1];
-    end
-  end
+  sjp_lane_delay #(
+      .WIDTH(FENCE_BITS),
+      .DEPTH(FENCE_LATENCY - 1),
+      .RESET(1)
+  ) u_fence_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .delay_in(array_fence_s1),
+      .delay_out(array_fence_short)
+  );
 
-  wire [FENCE_BITS-1:0] array_fence_short = array_fence_pipe[FENCE_LATENCY];
-  wire [FENCE_BITS-1:0] array_fence_long = array_fence_pipe[FENCE_LONG_LATENCY];
+  sjp_lane_delay #(
+      .WIDTH(FENCE_BITS),
+      .DEPTH(FENCE_LONG_LATENCY - FENCE_LATENCY),
+      .RESET(1)
+  ) u_fence_long_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .delay_in(array_fence_short),
+      .delay_out(array_fence_long)
+  );
 
   assign fence_valid = array_fence_short[3] && !array_fence_short[2];
   assign fence_slot = array_fence_short[1:0];

@@ -31,7 +31,7 @@ module sjp_lane_tree #(
   localparam SUM_BITS = WORD + TREE_LEVELS;
   localparam REDUCE_LATENCY = 3;
   localparam TREE_DEPTH = TREE_LEVELS + REDUCE_LATENCY;
-  localparam CONTROL_BITS = 3;
+  localparam CONTROL_BITS = 4;
 
   input clk;
   input rst_n;
@@ -67,14 +67,18 @@ module sjp_lane_tree #(
   endgenerate
 
   // tree reducer
-  reg [C_BITS-1:0] tree_c_pipe[1:TREE_LEVELS];
+  wire [C_BITS-1:0] tree_c_reduce;
 
-  always @(posedge clk) begin : tree_c_shift
-    integer stage;
-    tree_c_pipe[1] <= tree_in_c;
-    for (stage = 2; stage <= TREE_LEVELS; stage = stage + 1)
-    tree_c_pipe[stage] <= tree_c_pipe[stage-1];
-  end
+  sjp_lane_delay #(
+      .WIDTH(C_BITS),
+      .DEPTH(TREE_LEVELS),
+      .RESET(0)
+  ) u_c_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .delay_in(tree_in_c),
+      .delay_out(tree_c_reduce)
+  );
 
   sjp_lane_reduce #(
       .LANES(LANES),
@@ -84,35 +88,28 @@ module sjp_lane_tree #(
   ) u_reduce (
       .clk(clk),
       .reduce_in_value(g_node[0].node_sum),
-      .reduce_in_c(tree_c_pipe[TREE_LEVELS]),
+      .reduce_in_c(tree_c_reduce),
       .reduce_out_value(tree_value)
   );
 
   // control pipeline
-  reg [CONTROL_BITS-1:0] tree_control_pipe[1:TREE_DEPTH];
-  wire [CONTROL_BITS-1:0] tree_in_control = {tree_in_tag, tree_in_slot};
+  wire [CONTROL_BITS-1:0] tree_in_control = tree_in_valid ? {1'b1, tree_in_tag, tree_in_slot} :
+      {CONTROL_BITS{1'b0}};
+  wire [CONTROL_BITS-1:0] tree_out_control;
 
-  always @(posedge clk or negedge rst_n) begin : tree_control_shift
-    integer stage;
-    if (!rst_n) begin
-      for (stage = 1; stage <= TREE_DEPTH; stage = stage + 1)
-      tree_control_pipe[stage] <= {CONTROL_BITS{1'b0}};
-    end else begin
-      tree_control_pipe[1] <= tree_in_valid ? tree_in_control : {CONTROL_BITS{1'b0}};
-      for (stage = 2; stage <= TREE_DEPTH; stage = stage + 1)
-      tree_control_pipe[stage] <= tree_control_pipe[stage-1];
-    end
-  end
+  sjp_lane_delay #(
+      .WIDTH(CONTROL_BITS),
+      .DEPTH(TREE_DEPTH),
+      .RESET(1)
+  ) u_control_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .delay_in(tree_in_control),
+      .delay_out(tree_out_control)
+  );
 
-  reg [TREE_DEPTH:1] tree_valid_pipe;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) tree_valid_pipe <= {TREE_DEPTH{1'b0}};
-    else tree_valid_pipe <= {tree_valid_pipe[TREE_DEPTH-1:1], tree_in_valid};
-  end
-
-  assign tree_valid = tree_valid_pipe[TREE_DEPTH];
-  assign tree_slot  = tree_control_pipe[TREE_DEPTH][1:0];
-  assign tree_tag   = tree_control_pipe[TREE_DEPTH][2];
+  assign tree_valid = tree_out_control[3];
+  assign tree_slot  = tree_out_control[1:0];
+  assign tree_tag   = tree_out_control[2];
 
 endmodule
