@@ -11,6 +11,7 @@ lanes/sjp_lane.v
 lanes/sjp_lane_check.v
 lanes/sjp_lane_tree.v
 lanes/sjp_lane_array.v
+seq/sjp_seq_slot_op.v
 seq/sjp_seq_slot.v
 seq/sjp_seq_redundant.v
 seq/sjp_seq.v

@@ -49,6 +49,7 @@ module sjp_seq_slot (
   /* verilator lint_off UNUSEDPARAM */
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+  `include "sjp_seq_slot.vh"
   /* verilator lint_on UNUSEDPARAM */
   `include "sjp_tables.vh"
 
@@ -70,7 +71,7 @@ module sjp_seq_slot (
 
   output op_ready;
   output op_short;
-  output reg [LOP_W-1:0] op_word;
+  output [LOP_W-1:0] op_word;
   input op_grant;
 
   input fence_valid;
@@ -91,77 +92,17 @@ module sjp_seq_slot (
   localparam [1:0] SLOT_ID = SLOT_INDEX;
   localparam FENCE_W = 3;
   localparam LONG_W = 5;
-  localparam INDEX_W = 8;
-  localparam BOUND_W = $clog2(K_MAX + 2);
   localparam [31:0] B_LANES_FULL = LANES;
   localparam [BOUND_W-1:0] B_LANES = B_LANES_FULL[BOUND_W-1:0];
   localparam [BOUND_W-1:0] B_TWO = 2;
 
-  // steps
-  localparam STATE_W = 5;
-  localparam [STATE_W-1:0] S_IDLE = 5'd0;
-  localparam [STATE_W-1:0] S_HAZARD = 5'd1;
-  localparam [STATE_W-1:0] S_HL = 5'd2;
-  localparam [STATE_W-1:0] S_HR = 5'd3;
-  localparam [STATE_W-1:0] S_MU = 5'd4;
-  localparam [STATE_W-1:0] S_E1T = 5'd5;
-  localparam [STATE_W-1:0] S_E1M = 5'd6;
-  localparam [STATE_W-1:0] S_E1O = 5'd7;
-  localparam [STATE_W-1:0] S_XA = 5'd8;
-  localparam [STATE_W-1:0] S_XB = 5'd9;
-  localparam [STATE_W-1:0] S_E2T = 5'd10;
-  localparam [STATE_W-1:0] S_E2M = 5'd11;
-  localparam [STATE_W-1:0] S_E2O = 5'd12;
-  localparam [STATE_W-1:0] S_ZR = 5'd13;
-  localparam [STATE_W-1:0] S_ZQ = 5'd14;
-  localparam [STATE_W-1:0] S_ZT = 5'd15;
-  localparam [STATE_W-1:0] S_DRAIN = 5'd16;
-  localparam [STATE_W-1:0] S_H2L = 5'd17;
-  localparam [STATE_W-1:0] S_H2R = 5'd18;
-  localparam [STATE_W-1:0] S_VA = 5'd19;
-  localparam [STATE_W-1:0] S_VB = 5'd20;
-
-  // scratch vectors of this slot
-  localparam SCRATCH_H = (VEC_SLOT_BASE + SLOT_INDEX * SLOT_VECS) * VEC_WORDS;
-  localparam SCRATCH_MU = SCRATCH_H + VEC_WORDS;
-  localparam SCRATCH_S = SCRATCH_MU + ROWS;
-  localparam SCRATCH_T = SCRATCH_H + 2 * VEC_WORDS;
-  localparam SCRATCH_XI = SCRATCH_T + ROWS;
-
-  localparam SPLIT_RIGHT_SOURCES = CRAM_SPLIT + (CLASSES + 1) * ROWS;
-  localparam SPLIT_MR_OFFSET = CLASSES * ROWS;
-
   // sized addresses and offsets
-  localparam [31:0] W_H_FULL = SCRATCH_H;
-  localparam [WADDR_W-1:0] W_H = W_H_FULL[WADDR_W-1:0];
-  localparam [31:0] W_H_RIGHT_FULL = SCRATCH_H + ROWS;
-  localparam [WADDR_W-1:0] W_H_RIGHT = W_H_RIGHT_FULL[WADDR_W-1:0];
-  localparam [31:0] W_MU_FULL = SCRATCH_MU;
-  localparam [WADDR_W-1:0] W_MU = W_MU_FULL[WADDR_W-1:0];
-  localparam [31:0] W_S_FULL = SCRATCH_S;
-  localparam [WADDR_W-1:0] W_S = W_S_FULL[WADDR_W-1:0];
-  localparam [31:0] W_T_FULL = SCRATCH_T;
-  localparam [WADDR_W-1:0] W_T = W_T_FULL[WADDR_W-1:0];
-  localparam [31:0] W_XI_FULL = SCRATCH_XI;
-  localparam [WADDR_W-1:0] W_XI = W_XI_FULL[WADDR_W-1:0];
-  localparam [31:0] W_ROWS_FULL = ROWS;
-  localparam [WADDR_W-1:0] W_ROWS = W_ROWS_FULL[WADDR_W-1:0];
   localparam [31:0] W_VEC_WORDS_FULL = VEC_WORDS;
   localparam [WADDR_W-1:0] W_VEC_WORDS = W_VEC_WORDS_FULL[WADDR_W-1:0];
   localparam [31:0] C_ROWS_FULL = ROWS;
   localparam [CADDR_W-1:0] C_ROWS = C_ROWS_FULL[CADDR_W-1:0];
   localparam [31:0] C_K_MAX_FULL = K_MAX;
   localparam [CADDR_W-1:0] C_K_MAX = C_K_MAX_FULL[CADDR_W-1:0];
-  localparam [31:0] C_MAT1_FULL = CRAM_MAT1;
-  localparam [CADDR_W-1:0] C_MAT1 = C_MAT1_FULL[CADDR_W-1:0];
-  localparam [31:0] C_MAT2_FULL = CRAM_MAT2;
-  localparam [CADDR_W-1:0] C_MAT2 = C_MAT2_FULL[CADDR_W-1:0];
-  localparam [31:0] C_SPLIT_LEFT_FULL = CRAM_SPLIT;
-  localparam [CADDR_W-1:0] C_SPLIT_LEFT = C_SPLIT_LEFT_FULL[CADDR_W-1:0];
-  localparam [31:0] C_SPLIT_RIGHT_FULL = SPLIT_RIGHT_SOURCES;
-  localparam [CADDR_W-1:0] C_SPLIT_RIGHT = C_SPLIT_RIGHT_FULL[CADDR_W-1:0];
-  localparam [31:0] C_SPLIT_MR_FULL = SPLIT_MR_OFFSET;
-  localparam [CADDR_W-1:0] C_SPLIT_MR = C_SPLIT_MR_FULL[CADDR_W-1:0];
   localparam [31:0] C_CRAM_BANK_FULL = CRAM_BANK;
   localparam [CADDR_W-1:0] C_CRAM_BANK = C_CRAM_BANK_FULL[CADDR_W-1:0];
   localparam [31:0] C_CRAM_CLASS_FULL = CRAM_CLASS;
@@ -176,25 +117,12 @@ module sjp_seq_slot (
   localparam [CADDR_W-1:0] C_GROUP_P = C_GROUP_P_FULL[CADDR_W-1:0];
   localparam [31:0] C_GROUP_Q_FULL = GROUP_Q_BASE;
   localparam [CADDR_W-1:0] C_GROUP_Q = C_GROUP_Q_FULL[CADDR_W-1:0];
-  localparam [31:0] C_CLASS_A_FULL = CK_A * ROWS;
-  localparam [CADDR_W-1:0] C_CLASS_A = C_CLASS_A_FULL[CADDR_W-1:0];
-  localparam [31:0] C_CLASS_K1_FULL = CK_K1 * ROWS;
-  localparam [CADDR_W-1:0] C_CLASS_K1 = C_CLASS_K1_FULL[CADDR_W-1:0];
-  localparam [31:0] C_CLASS_E_FULL = CK_E * ROWS;
-  localparam [CADDR_W-1:0] C_CLASS_E = C_CLASS_E_FULL[CADDR_W-1:0];
   localparam [KIND_W-1:0] KIND_C = BK_C[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_B = BK_B[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_NINV = BK_NINV[KIND_W-1:0];
   localparam [KIND_W-1:0] KIND_NNINV = BK_NNINV[KIND_W-1:0];
   localparam [31:0] LAST_LANE_FULL = LANES - 1;
   localparam [LANE_W-1:0] LAST_LANE = LAST_LANE_FULL[LANE_W-1:0];
-
-  // operand routing of step one
-  localparam [1:0] ROUTE_A_WRAM = 2'd0;
-  localparam [1:0] ROUTE_A_ONE = 2'd1;
-  localparam [1:0] ROUTE_B_WRAM = 2'd0;
-  localparam [1:0] ROUTE_B_BANK = 2'd1;
-  localparam [1:0] ROUTE_B_ONE = 2'd2;
 
   // tail moduli per class
   wire [11:0] tail_c_left [1:CLASSES];
@@ -369,263 +297,52 @@ module sjp_seq_slot (
       (seq_state != S_HL) && (seq_state != S_HR) && (seq_state != S_H2L) &&
       (seq_state != S_H2R) && (seq_state != S_VA) && (seq_state != S_VB);
 
-  // operation fields
-  reg op_clear;
-  reg op_last;
-  reg op_fence;
-  reg op_fence_long;
-  reg op_all_lanes;
-  reg [1:0] op_sel_a;
-  reg [1:0] op_sel_b;
-  reg op_mod_bcast;
-  reg [11:0] op_mod_c;
-  reg op_base;
-  reg op_dst_wram;
-  reg op_dst_tree;
-  reg op_dst_check;
-  reg op_check_same;
-  reg op_check_clear;
-  reg op_tree_tag;
-  reg op_bus_from_lane;
-  reg [31:0] op_bus;
-  reg [ACC_W-1:0] op_acc;
-  reg [ROW_W-1:0] op_row;
-  reg [LANE_W-1:0] op_bus_lane;
-  reg [WADDR_W-1:0] op_wa0;
-  reg [WADDR_W-1:0] op_wa1;
-  reg [WADDR_W-1:0] op_wd;
-  reg [CADDR_W-1:0] op_ca;
+  // operation word of the step
+  wire op_fence;
+  wire op_fence_long;
 
-  wire h_right = (seq_state == S_HR) || (seq_state == S_H2R);
-  wire h_second = (seq_state == S_H2L) || (seq_state == S_H2R);
-  wire h_closes = h_second || !seq_double;
-  wire [WADDR_W-1:0] row_offset = {{(WADDR_W - ROW_W) {1'b0}}, seq_row};
-  wire [CADDR_W-1:0] row_offset_c = {{(CADDR_W - ROW_W) {1'b0}}, seq_row};
-  wire [WADDR_W-1:0] src_row_offset = {{(WADDR_W - ROW_W) {1'b0}}, seq_src_row};
-  wire [WADDR_W-1:0] target_offset = {{(WADDR_W - ROW_W) {1'b0}}, seq_target};
-  wire [CADDR_W-1:0] src_index_offset = {{(CADDR_W - INDEX_W) {1'b0}}, seq_src_index};
-  wire [WADDR_W-1:0] base_offset = h_right ? W_ROWS : {WADDR_W{1'b0}};
-  wire [ROW_W-1:0] split_tail = seq_class - 1'b1;
-  wire [CADDR_W-1:0] split_tail_offset = {{(CADDR_W - ROW_W) {1'b0}}, split_tail} * C_ROWS;
-
-  reg [CADDR_W-1:0] h_bank_addr;
-  always @(*) begin
-    case (seq_state)
-      S_HR: h_bank_addr = seq_y_right;
-      S_H2L: h_bank_addr = seq_y2_left;
-      S_H2R: h_bank_addr = seq_y2_right;
-      default: h_bank_addr = seq_y_left;
-    endcase
-  end
-
-  always @(*) begin
-    op_clear = 1'b1;
-    op_last = 1'b1;
-    op_fence = 1'b0;
-    op_fence_long = 1'b0;
-    op_all_lanes = !row_is_last;
-    op_sel_a = SEL_A_WRAM;
-    op_sel_b = SEL_B_CRAM;
-    op_mod_bcast = 1'b0;
-    op_mod_c = 12'd0;
-    op_base = 1'b0;
-    op_dst_wram = 1'b1;
-    op_dst_tree = 1'b0;
-    op_dst_check = 1'b0;
-    op_check_same = 1'b0;
-    op_check_clear = 1'b0;
-    op_tree_tag = TREE_TAG_TAIL;
-    op_bus_from_lane = 1'b0;
-    op_bus = 32'd0;
-    op_acc = seq_row;
-    op_row = seq_row;
-    op_bus_lane = {LANE_W{1'b0}};
-    op_wa0 = W_H + row_offset;
-    op_wa1 = W_H + row_offset;
-    op_wd = W_H + row_offset;
-    op_ca = seq_const_c + row_offset_c;
-    case (seq_state)
-      // h = x*y in both bases, and for PRODUCT2 x2*y2 added before the reduction
-      S_HL, S_HR, S_H2L, S_H2R: begin
-        op_base = h_right;
-        op_clear = !h_second;
-        op_last = h_closes;
-        op_dst_wram = h_closes;
-        op_fence = !h_right && h_closes && row_is_last;
-        op_wd = W_H + base_offset + row_offset;
-        op_wa0 = (h_second ? seq_a2_addr : seq_a_addr) + base_offset + row_offset;
-        op_wa1 = (h_second ? seq_b2_addr : seq_b_addr) + base_offset + row_offset;
-        op_ca = h_bank_addr + row_offset_c;
-        if (!h_second && seq_route_a == ROUTE_A_ONE) begin
-          op_sel_a = SEL_A_BUS;
-          op_bus   = 32'd1;
-        end
-        case (h_second ? seq_route_b2 : seq_route_b)
-          ROUTE_B_WRAM: op_sel_b = SEL_B_WRAM;
-          ROUTE_B_BANK: op_sel_b = SEL_B_CRAM;
-          default: op_sel_b = SEL_B_ONE;
-        endcase
-      end
-
-      // mu = h*C, left
-      S_MU: begin
-        op_fence = row_is_last;
-        op_wa0 = W_H + row_offset;
-        op_ca = seq_const_c + row_offset_c;
-        op_wd = W_MU + row_offset;
-      end
-
-      // split partials of the tail and of m_r
-      S_E1T, S_E1M, S_E2T, S_E2M: begin
-        op_clear = (seq_row == {ROW_W{1'b0}});
-        op_last = row_is_last;
-        op_dst_wram = 1'b0;
-        op_dst_tree = 1'b1;
-        op_mod_bcast = 1'b1;
-        op_base = (seq_state == S_E2T) || (seq_state == S_E2M);
-        op_wa0 = (op_base ? W_XI : W_MU) + row_offset;
-        if (seq_state == S_E1T || seq_state == S_E2T) begin
-          op_acc = seq_class;
-          op_tree_tag = TREE_TAG_TAIL;
-          op_mod_c = op_base ? seq_tail_c_left : seq_tail_c_right;
-          op_ca = (op_base ? C_SPLIT_RIGHT : C_SPLIT_LEFT) + split_tail_offset + row_offset_c;
-        end else begin
-          op_acc = seq_class + 1'b1;
-          op_tree_tag = TREE_TAG_MR;
-          op_mod_c = 12'd0;
-          op_ca = (op_base ? C_SPLIT_RIGHT : C_SPLIT_LEFT) + C_SPLIT_MR + row_offset_c;
-        end
-      end
-
-      // ordinary extension targets
-      S_E1O, S_E2O: begin
-        op_base = (seq_state == S_E1O);
-        op_all_lanes = 1'b1;
-        op_clear = (seq_src_index == {INDEX_W{1'b0}});
-        op_last = source_is_last;
-        op_fence = source_is_last && target_is_last;
-        op_dst_wram = source_is_last;
-        op_sel_a = SEL_A_BUS;
-        op_bus_from_lane = 1'b1;
-        op_bus_lane = seq_src_lane;
-        op_acc = seq_target;
-        op_row = seq_target;
-        if (seq_state == S_E1O) begin
-          op_wa0 = W_MU + src_row_offset;
-          op_ca  = C_MAT1 + seq_mat_offset + src_index_offset;
-          op_wd  = W_S + target_offset;
-        end else begin
-          op_wa0 = W_XI + src_row_offset;
-          op_ca  = C_MAT2 + seq_mat_offset + src_index_offset;
-          op_wd  = W_T + target_offset;
-        end
-      end
-
-      // xi = h*A + s*B, right
-      S_XA, S_XB: begin
-        op_base = 1'b1;
-        op_clear = (seq_state == S_XA);
-        op_last = (seq_state == S_XB);
-        op_dst_wram = (seq_state == S_XB);
-        op_fence = (seq_state == S_XB) && row_is_last;
-        op_wd = W_XI + row_offset;
-        if (seq_state == S_XA) begin
-          op_wa0 = W_H_RIGHT + row_offset;
-          op_ca  = seq_class_base + C_CLASS_A + row_offset_c;
-        end else begin
-          op_wa0 = W_S + row_offset;
-          op_ca  = seq_const_b + row_offset_c;
-          if (row_is_last) begin
-            op_sel_a = SEL_A_BUS;
-            op_bus   = seq_tail_value;
-          end
-        end
-      end
-
-      // z = K1*(m - q) + K1*t, left
-      S_ZQ, S_ZT: begin
-        op_clear = (seq_state == S_ZQ);
-        op_last = (seq_state == S_ZT);
-        op_dst_wram = (seq_state == S_ZT);
-        op_fence = (seq_state == S_ZT) && row_is_last;
-        op_wd = seq_z_addr + row_offset;
-        op_wa0 = W_T + row_offset;
-        op_ca = seq_class_base + C_CLASS_K1 + row_offset_c;
-        if (seq_state == S_ZQ) begin
-          op_sel_a = SEL_A_MSUB;
-          op_bus   = rs_q;
-        end else if (row_is_last) begin
-          op_sel_a = SEL_A_BUS;
-          op_bus   = seq_tail_value;
-        end
-      end
-
-      // z = xi*E, right
-      S_ZR: begin
-        op_base = 1'b1;
-        op_wa0  = W_XI + row_offset;
-        op_ca   = seq_class_base + C_CLASS_E + row_offset_c;
-        op_wd   = seq_z_addr + W_ROWS + row_offset;
-      end
-
-      // t = v*N^-1 + c*(-N^-1), left, into the check unit with k+1 as bound.
-      // Only the last operation fences, and long, because the verdict needs
-      // the check unit rather than the working RAM.
-      S_VA, S_VB: begin
-        op_clear = (seq_state == S_VA);
-        op_last = (seq_state == S_VB);
-        op_dst_wram = 1'b0;
-        op_dst_check = (seq_state == S_VB);
-        op_check_same = (seq_state == S_VB);
-        op_check_clear = (seq_state == S_VB) && (seq_row == {ROW_W{1'b0}});
-        op_fence = (seq_state == S_VB) && row_is_last;
-        op_fence_long = (seq_state == S_VB) && row_is_last;
-        op_bus = {{(32 - BOUND_W) {1'b0}}, seq_check_bound};
-        if (seq_state == S_VA) begin
-          op_wa0 = seq_a_addr + row_offset;
-          op_ca  = seq_const_c + row_offset_c;
-        end else begin
-          op_wa0 = seq_b_addr + row_offset;
-          op_ca  = seq_const_b + row_offset_c;
-        end
-      end
-
-      default: begin
-        op_dst_wram = 1'b0;
-      end
-    endcase
-  end
-
-  always @(*) begin
-    op_word = {LOP_W{1'b0}};
-    op_word[LOP_SLOT+:2] = SLOT_ID;
-    op_word[LOP_KIND+:2] = LOP_KIND_MAC;
-    op_word[LOP_CLEAR] = op_clear;
-    op_word[LOP_LAST] = op_last;
-    op_word[LOP_FENCE] = op_fence;
-    op_word[LOP_FENCE_LONG] = op_fence_long;
-    op_word[LOP_ALL_LANES] = op_all_lanes;
-    op_word[LOP_SEL_A+:2] = op_sel_a;
-    op_word[LOP_SEL_B+:2] = op_sel_b;
-    op_word[LOP_MOD_BCAST] = op_mod_bcast;
-    op_word[LOP_BASE] = op_base;
-    op_word[LOP_DST_WRAM] = op_dst_wram;
-    op_word[LOP_DST_TREE] = op_dst_tree;
-    op_word[LOP_DST_CHECK] = op_dst_check;
-    op_word[LOP_TREE_TAG] = op_tree_tag;
-    op_word[LOP_CHECK_SAME] = op_check_same;
-    op_word[LOP_CHECK_CLEAR] = op_check_clear;
-    op_word[LOP_BUS_FROM_LANE] = op_bus_from_lane;
-    op_word[LOP_MOD_C+:12] = op_mod_c;
-    op_word[LOP_BUS+:32] = op_bus;
-    op_word[LOP_ACC+:ACC_W] = op_acc;
-    op_word[LOP_ROW+:ROW_W] = op_row;
-    op_word[LOP_BUS_LANE+:LANE_W] = op_bus_lane;
-    op_word[LOP_WA0+:WADDR_W] = op_wa0;
-    op_word[LOP_WA1+:WADDR_W] = op_wa1;
-    op_word[LOP_WD+:WADDR_W] = op_wd;
-    op_word[LOP_CA+:CADDR_W] = op_ca;
-  end
+  sjp_seq_slot_op #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS),
+      .SLOT_INDEX(SLOT_INDEX)
+  ) u_op (
+      .op_state(seq_state),
+      .op_step_row(seq_row),
+      .op_row_is_last(row_is_last),
+      .op_src_lane(seq_src_lane),
+      .op_src_row(seq_src_row),
+      .op_source_is_last(source_is_last),
+      .op_src_index(seq_src_index),
+      .op_target(seq_target),
+      .op_target_is_last(target_is_last),
+      .op_mat_offset(seq_mat_offset),
+      .op_double(seq_double),
+      .op_class(seq_class),
+      .op_check_bound(seq_check_bound),
+      .op_tail_c_left(seq_tail_c_left),
+      .op_tail_c_right(seq_tail_c_right),
+      .op_tail_value(seq_tail_value),
+      .op_class_base(seq_class_base),
+      .op_a_addr(seq_a_addr),
+      .op_b_addr(seq_b_addr),
+      .op_a2_addr(seq_a2_addr),
+      .op_b2_addr(seq_b2_addr),
+      .op_z_addr(seq_z_addr),
+      .op_route_a(seq_route_a),
+      .op_route_b(seq_route_b),
+      .op_route_b2(seq_route_b2),
+      .op_y_left(seq_y_left),
+      .op_y_right(seq_y_right),
+      .op_y2_left(seq_y2_left),
+      .op_y2_right(seq_y2_right),
+      .op_const_c(seq_const_c),
+      .op_const_b(seq_const_b),
+      .op_q(rs_q),
+      .op_word(op_word),
+      .op_fence(op_fence),
+      .op_fence_long(op_fence_long)
+  );
 
   // fence count, short fences of our own slot only
   wire fence_issued = op_grant && op_fence && !op_fence_long;
