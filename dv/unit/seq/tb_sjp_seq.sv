@@ -1,6 +1,8 @@
 // Unit testbench of the sequencer driving the lane array.
 `timescale 1ns / 1ps
 
+`include "dv/unit/common/tb_sjp_seq_lanes.sv"
+
 module tb_sjp_seq;
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -64,11 +66,11 @@ module tb_sjp_seq;
   wire rc_rd_data_valid;
   wire [LANES*32-1:0] rc_rd_data;
 
-  sjp_seq #(
+  tb_sjp_seq_lanes #(
       .LANES(LANES),
       .CONTEXTS(CONTEXTS),
       .MAX_BITS(MAX_BITS)
-  ) dut_seq (
+  ) pair (
       .clk(clk),
       .rst_n(rst_n),
       .job_prg_valid(job_prg_valid),
@@ -84,17 +86,6 @@ module tb_sjp_seq;
       .svc_op(svc_op),
       .svc_op_ready(svc_op_ready),
       .svc_fence(svc_fence),
-      .op_valid(op_valid),
-      .op(op),
-      .fence_valid(fence_valid),
-      .fence_slot(fence_slot),
-      .fence_long_valid(fence_long_valid),
-      .fence_long_slot(fence_long_slot),
-      .tree_valid(tree_valid),
-      .tree_slot(tree_slot),
-      .tree_tag(tree_tag),
-      .tree_value(tree_value),
-      .check_fail(check_fail),
       .fc_rs_valid(fc_rs_valid),
       .fc_rs_addr(fc_rs_addr),
       .fc_rs_data(fc_rs_data),
@@ -104,16 +95,16 @@ module tb_sjp_seq;
       .ks_rs_data(ks_rs_data),
       .ks_rs_copy(ks_rs_copy),
       .ks_rs_src(ks_rs_src),
-      .ks_rs_ready(ks_rs_ready)
-  );
-
-  sjp_lane_array #(
-      .LANES(LANES),
-      .CONTEXTS(CONTEXTS),
-      .MAX_BITS(MAX_BITS)
-  ) dut_lanes (
-      .clk(clk),
-      .rst_n(rst_n),
+      .ks_rs_ready(ks_rs_ready),
+      .fc_wr_valid({LANES{1'b0}}),
+      .fc_wr_addr({LANES * WADDR_W{1'b0}}),
+      .fc_wr_data({LANES * 32{1'b0}}),
+      .fc_wr_ready(fc_wr_ready),
+      .rc_rd_valid(1'b0),
+      .rc_rd_addr({WADDR_W{1'b0}}),
+      .rc_rd_ready(rc_rd_ready),
+      .rc_rd_data_valid(rc_rd_data_valid),
+      .rc_rd_data(rc_rd_data),
       .op_valid(op_valid),
       .op(op),
       .fence_valid(fence_valid),
@@ -124,16 +115,7 @@ module tb_sjp_seq;
       .tree_slot(tree_slot),
       .tree_tag(tree_tag),
       .tree_value(tree_value),
-      .check_fail(check_fail),
-      .fc_wr_valid({LANES{1'b0}}),
-      .fc_wr_addr({LANES * WADDR_W{1'b0}}),
-      .fc_wr_data({LANES * 32{1'b0}}),
-      .fc_wr_ready(fc_wr_ready),
-      .rc_rd_valid(1'b0),
-      .rc_rd_addr({WADDR_W{1'b0}}),
-      .rc_rd_ready(rc_rd_ready),
-      .rc_rd_data_valid(rc_rd_data_valid),
-      .rc_rd_data(rc_rd_data)
+      .check_fail(check_fail)
   );
 
   // results
@@ -287,18 +269,18 @@ module tb_sjp_seq;
       always @(negedge clk) begin
         if (cram_load) begin
           for (int a = 0; a < CRAM_DEPTH; a++)
-          dut_lanes.g_lane[lane_g].u_lane.u_cram.g_model.ram_array[a] = cram_image[lane_g][a];
+          pair.u_lanes.g_lane[lane_g].u_lane.u_cram.g_model.ram_array[a] = cram_image[lane_g][a];
         end
         if (backdoor_go) begin
           foreach (backdoor_queue[e]) begin
             if (backdoor_queue[e].lane == lane_g) begin
               if (backdoor_queue[e].to_cram)
-                dut_lanes.g_lane[lane_g].u_lane.u_cram.g_model.ram_array[backdoor_queue[e].address] =
+                pair.u_lanes.g_lane[lane_g].u_lane.u_cram.g_model.ram_array[backdoor_queue[e].address] =
                     backdoor_queue[e].data;
               else begin
-                dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.g_model.ram_array[backdoor_queue[e].address] =
+                pair.u_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.g_model.ram_array[backdoor_queue[e].address] =
                     backdoor_queue[e].data;
-                dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy1.g_model.ram_array[backdoor_queue[e].address] =
+                pair.u_lanes.g_lane[lane_g].u_lane.u_wram.u_copy1.g_model.ram_array[backdoor_queue[e].address] =
                     backdoor_queue[e].data;
               end
             end
@@ -308,7 +290,7 @@ module tb_sjp_seq;
           if (read_go[s]) begin
             for (int w = 0; w < READ_WINDOW; w++)
             read_window[s][lane_g][w] =
-                  dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.g_model.ram_array[read_vector[s]*VEC_WORDS+w];
+                  pair.u_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.g_model.ram_array[read_vector[s]*VEC_WORDS+w];
           end
         end
       end
@@ -391,11 +373,11 @@ module tb_sjp_seq;
   endfunction
 
   function automatic void rs_write(int address, bit [31:0] data);
-    dut_seq.u_redundant.u_store.g_model.ram_array[address] = data;
+    pair.u_seq.u_redundant.u_store.g_model.ram_array[address] = data;
   endfunction
 
   function automatic bit [31:0] rs_read(int address);
-    return dut_seq.u_redundant.u_store.g_model.ram_array[address];
+    return pair.u_seq.u_redundant.u_store.g_model.ram_array[address];
   endfunction
 
   // pseudo-residue: add the modulus when the sum still fits
@@ -963,7 +945,7 @@ module tb_sjp_seq;
     if (rst_n) begin
       for (int s = 0; s < SLOTS; s++) begin
         if (check_fail[s] && !check_fail_before[s] &&
-            !(dut_seq.slot_busy[s] && running[s].kind == PRG_VERIFY)) begin
+            !(pair.u_seq.slot_busy[s] && running[s].kind == PRG_VERIFY)) begin
           $display("FAIL %0t: check_fail %b outside a VERIFY", $time, check_fail);
           failed++;
         end
@@ -993,24 +975,24 @@ module tb_sjp_seq;
   genvar slot_g;
   generate
     for (slot_g = 0; slot_g < SLOTS; slot_g = slot_g + 1) begin : g_barrier
-      wire [4:0] state = dut_seq.g_slot[slot_g].u_slot.seq_state;
-      wire waits_fence = (state == dut_seq.g_slot[slot_g].u_slot.S_MU) ||
-          (state == dut_seq.g_slot[slot_g].u_slot.S_E1T) ||
-          (state == dut_seq.g_slot[slot_g].u_slot.S_E1M) ||
-          (state == dut_seq.g_slot[slot_g].u_slot.S_E1O) ||
-          (state == dut_seq.g_slot[slot_g].u_slot.S_XB) ||
-          (state == dut_seq.g_slot[slot_g].u_slot.S_E2T) ||
-          (state == dut_seq.g_slot[slot_g].u_slot.S_E2M) ||
-          (state == dut_seq.g_slot[slot_g].u_slot.S_E2O) ||
-          (state == dut_seq.g_slot[slot_g].u_slot.S_ZT);
-      wire fences_back = dut_seq.g_slot[slot_g].u_slot.fences_clear;
-      wire tail_missing = ((state == dut_seq.g_slot[slot_g].u_slot.S_XB) ||
-                           (state == dut_seq.g_slot[slot_g].u_slot.S_ZT)) &&
-          !dut_seq.g_slot[slot_g].u_slot.seq_tail_valid;
-      wire q_missing = (state == dut_seq.g_slot[slot_g].u_slot.S_ZQ) && !dut_seq.rs_q_valid[slot_g];
+      wire [4:0] state = pair.u_seq.g_slot[slot_g].u_slot.seq_state;
+      wire waits_fence = (state == pair.u_seq.g_slot[slot_g].u_slot.S_MU) ||
+          (state == pair.u_seq.g_slot[slot_g].u_slot.S_E1T) ||
+          (state == pair.u_seq.g_slot[slot_g].u_slot.S_E1M) ||
+          (state == pair.u_seq.g_slot[slot_g].u_slot.S_E1O) ||
+          (state == pair.u_seq.g_slot[slot_g].u_slot.S_XB) ||
+          (state == pair.u_seq.g_slot[slot_g].u_slot.S_E2T) ||
+          (state == pair.u_seq.g_slot[slot_g].u_slot.S_E2M) ||
+          (state == pair.u_seq.g_slot[slot_g].u_slot.S_E2O) ||
+          (state == pair.u_seq.g_slot[slot_g].u_slot.S_ZT);
+      wire fences_back = pair.u_seq.g_slot[slot_g].u_slot.fences_clear;
+      wire tail_missing = ((state == pair.u_seq.g_slot[slot_g].u_slot.S_XB) ||
+                           (state == pair.u_seq.g_slot[slot_g].u_slot.S_ZT)) &&
+          !pair.u_seq.g_slot[slot_g].u_slot.seq_tail_valid;
+      wire q_missing = (state == pair.u_seq.g_slot[slot_g].u_slot.S_ZQ) && !pair.u_seq.rs_q_valid[slot_g];
 
       always @(posedge clk) begin
-        if (rst_n && dut_seq.slot_grant[slot_g] && waits_fence) begin
+        if (rst_n && pair.u_seq.slot_grant[slot_g] && waits_fence) begin
           automatic int gap = int'(cycle + 1 - last_short_fence[slot_g]);
           if (gap < fence_gap_min) fence_gap_min = gap;
           if (gap < WriteLatency) begin
@@ -1140,9 +1122,9 @@ module tb_sjp_seq;
   int service_ready_cycles = 0;
   int service_grant_cycles = 0;
   always @(posedge clk) begin
-    if (dut_seq.slot_op_ready[SERVICE_SLOT] && (|dut_seq.slot_op_ready[JOB_SLOTS-1:0])) begin
+    if (pair.u_seq.slot_op_ready[SERVICE_SLOT] && (|pair.u_seq.slot_op_ready[JOB_SLOTS-1:0])) begin
       service_ready_cycles <= service_ready_cycles + 1;
-      if (dut_seq.slot_grant[SERVICE_SLOT]) service_grant_cycles <= service_grant_cycles + 1;
+      if (pair.u_seq.slot_grant[SERVICE_SLOT]) service_grant_cycles <= service_grant_cycles + 1;
     end
   end
 
@@ -1190,7 +1172,7 @@ module tb_sjp_seq;
 
   int hazard_wait_cycles = 0;
   always @(posedge clk)
-    if ((dut_seq.hazard_found & dut_seq.slot_busy) != '0)
+    if ((pair.u_seq.hazard_found & pair.u_seq.slot_busy) != '0)
       hazard_wait_cycles <= hazard_wait_cycles + 1;
 
   task automatic test_random();
@@ -1688,7 +1670,7 @@ module tb_sjp_seq;
              service_long_at - raw_issue, service_short_first - raw_issue);
     check(service_short_first > 0 && service_short_first < service_long_at,
           "short fence of the service program did not overtake the raw long fence");
-    check(service_long_at - raw_issue == dut_lanes.FENCE_LONG_LATENCY,
+    check(service_long_at - raw_issue == pair.u_lanes.FENCE_LONG_LATENCY,
           "raw long fence at the wrong cycle");
     check(service_fences == 1, $sformatf("key setup fence pulsed %0d times", service_fences));
   endtask
