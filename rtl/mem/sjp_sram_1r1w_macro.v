@@ -35,12 +35,8 @@ module sjp_sram_1r1w_macro #(
   output [WIDTH-1:0] rd_data;
 
   localparam TILE_WIDTH = 32;
-  localparam TILE_DEPTH = (DEPTH % 1024 == 0) ? 1024 : (DEPTH > 256) ? 512 : (DEPTH > 64) ? 256 : 64;
-  localparam TILE_ADDRESS_BITS = $clog2(TILE_DEPTH);
-  localparam TILES = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-  localparam PADDED_WIDTH = COLUMNS * TILE_WIDTH;
-  localparam SELECT_BITS = (TILES > 1) ? ADDRESS_BITS - TILE_ADDRESS_BITS : 1;
+  localparam SMALLEST_TILE = 64;
+  `include "sjp_sram_tiling.vh"
 
   wire [TILE_ADDRESS_BITS-1:0] tile_wr_addr;
   wire [TILE_ADDRESS_BITS-1:0] tile_rd_addr;
