@@ -31,35 +31,35 @@ Ports
 There is one clock and one reset. Every input is sampled on the rising
 edge of ``clk``.
 
-==================== ===== ===== ===========================================
-port                 dir   width description
-==================== ===== ===== ===========================================
-``clk``              in    1     clock, 96 MHz nominal
-``rst_n``            in    1     active-low reset, asserted asynchronously
-``irq``              out   1     level interrupt, see `Interrupt`_
-``s_axil_aw*``       in/out      AXI4-Lite write address (``awaddr[11:0]``,
-                                 ``awprot[2:0]``, ``awvalid``, ``awready``)
-``s_axil_w*``        in/out      ``wdata[31:0]``, ``wstrb[3:0]``,
-                                 ``wvalid``, ``wready``
-``s_axil_b*``        out/in      ``bresp[1:0]``, ``bvalid``, ``bready``
-``s_axil_ar*``       in/out      ``araddr[11:0]``, ``arprot[2:0]``,
-                                 ``arvalid``, ``arready``
-``s_axil_r*``        out/in      ``rdata[31:0]``, ``rresp[1:0]``,
-                                 ``rvalid``, ``rready``
-``m_axi_aw*``        out/in      AXI4 write address (``awaddr[31:0]``,
-                                 ``awlen[7:0]``, ``awsize[2:0]``,
-                                 ``awburst[1:0]``, ``awcache[3:0]``,
-                                 ``awprot[2:0]``, ``awvalid``, ``awready``)
-``m_axi_w*``         out/in      ``wdata[63:0]``, ``wstrb[7:0]``,
-                                 ``wlast``, ``wvalid``, ``wready``
-``m_axi_b*``         in/out      ``bresp[1:0]``, ``bvalid``, ``bready``
-``m_axi_ar*``        out/in      ``araddr[31:0]``, ``arlen[7:0]``,
-                                 ``arsize[2:0]``, ``arburst[1:0]``,
-                                 ``arcache[3:0]``, ``arprot[2:0]``,
-                                 ``arvalid``, ``arready``
-``m_axi_r*``         in/out      ``rdata[63:0]``, ``rresp[1:0]``,
-                                 ``rlast``, ``rvalid``, ``rready``
-==================== ===== ===== ===========================================
+==================== ====== ===== ===========================================
+port                 dir    width description
+==================== ====== ===== ===========================================
+``clk``              in     1     clock, 96 MHz nominal
+``rst_n``            in     1     active-low reset, asserted asynchronously
+``irq``              out    1     level interrupt, see `Interrupt`_
+``s_axil_aw*``       in/out       AXI4-Lite write address (``awaddr[11:0]``,
+                                  ``awprot[2:0]``, ``awvalid``, ``awready``)
+``s_axil_w*``        in/out       ``wdata[31:0]``, ``wstrb[3:0]``,
+                                  ``wvalid``, ``wready``
+``s_axil_b*``        out/in       ``bresp[1:0]``, ``bvalid``, ``bready``
+``s_axil_ar*``       in/out       ``araddr[11:0]``, ``arprot[2:0]``,
+                                  ``arvalid``, ``arready``
+``s_axil_r*``        out/in       ``rdata[31:0]``, ``rresp[1:0]``,
+                                  ``rvalid``, ``rready``
+``m_axi_aw*``        out/in       AXI4 write address (``awaddr[31:0]``,
+                                  ``awlen[7:0]``, ``awsize[2:0]``,
+                                  ``awburst[1:0]``, ``awcache[3:0]``,
+                                  ``awprot[2:0]``, ``awvalid``, ``awready``)
+``m_axi_w*``         out/in       ``wdata[63:0]``, ``wstrb[7:0]``,
+                                  ``wlast``, ``wvalid``, ``wready``
+``m_axi_b*``         in/out       ``bresp[1:0]``, ``bvalid``, ``bready``
+``m_axi_ar*``        out/in       ``araddr[31:0]``, ``arlen[7:0]``,
+                                  ``arsize[2:0]``, ``arburst[1:0]``,
+                                  ``arcache[3:0]``, ``arprot[2:0]``,
+                                  ``arvalid``, ``arready``
+``m_axi_r*``         in/out       ``rdata[63:0]``, ``rresp[1:0]``,
+                                  ``rlast``, ``rvalid``, ``rready``
+==================== ====== ===== ===========================================
 
 The master has no ID signals, so every transaction uses one ID and
 responses return in order. It issues INCR bursts of 64-bit beats
@@ -157,9 +157,7 @@ commands. A command holds its place from the push until its completion
 has been written into the completion queue, so at most 16 commands are
 outstanding. A push
 while 16 are outstanding gets SLVERR and sets OVERFLOW, and the command is
-dropped. A push decided in the same cycle as a completion is written into
-the completion queue sees the count from before that cycle, so it is
-refused if 16 were outstanding. Tags are not checked for uniqueness.
+dropped. Tags are not checked for uniqueness.
 
 =========== ====== ================================ ===============
 opcode      value  CMD_SRC                          CMD_DST
@@ -380,6 +378,57 @@ Commands pushed after the abort run normally, after the aborted ones have
 drained. Completions of an aborted context still come in push order. No
 other context is affected beyond the time it gains on the shared lanes.
 An abort of a context with nothing outstanding does nothing.
+
+Requests in the same cycle
+--------------------------
+
+Requests from the host and events inside the block can meet on one
+register, queue or bank in the same clock cycle. Two rules of the register
+window decide most of these meetings. A register write takes effect at the
+rising edge of ``clk`` at which its ``bvalid`` rises (a refused push
+included), and a read returns the register values from before the edge
+at which ``arvalid`` and ``arready`` are both high. A read therefore sees
+exactly the writes that took effect at earlier edges. The slave also
+takes one write at a time. It accepts no new write address or data until
+the response of the previous write has been accepted, so two register
+writes never take effect at the same edge, and writes take effect in the
+order of their responses. An ABORT write takes effect in the context
+manager one edge after its ``bvalid`` rises, which is the edge called the
+abort's edge below.
+
+The outcome of every meeting is fixed. The order is free only where the
+table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests meeting at one edge
+     - outcome
+   * - a read and a write of the same register (for example a CPL_DATA read with a CPL_POP)
+     - the read returns the value from before the write, so CPL_DATA returns the head that the pop removes
+   * - CPL_POP and a completion entering the queue
+     - the pop removes the old head and the new completion is queued behind it, and STATUS keeps its count of completions queued. If the queue was empty, the pop is ignored and the new completion becomes the head. If it held 16, the new completion enters at a later edge.
+   * - CMD_PUSH and a completion that frees an entry
+     - the push sees the count from before that edge, so it is refused if 16 commands were outstanding. If it is taken, STATUS keeps its count of commands outstanding.
+   * - a clear of ERROR.OVERFLOW or IRQ_STAT.OVERFLOW and a refused push
+     - never meet, because both are register writes. A clear written after the refused push clears OVERFLOW, and a push refused after the clear sets it again.
+   * - a write of IRQ_STAT that clears READY_EVENT and the rise of READY
+     - READY_EVENT stays set
+   * - the abort's edge and a job issue, a commit swap or a load start of the aborted context
+     - the abort wins. The command has not taken effect, so it completes ABORTED, and the commit does not swap.
+   * - the abort's edge and the end of a running job or load of the aborted context
+     - the job or load has taken effect and keeps its status. A load that ended OK leaves its slot READY.
+   * - a push and an abort of the same context
+     - never meet, because both are register writes. A command whose push took effect before the ABORT write is aborted, and one pushed after it runs normally.
+   * - completions of two contexts ready at one edge
+     - they enter the completion queue at successive edges, the lower context number first. Otherwise the completion that has waited longest enters first.
+   * - a KEY_LOAD whose slot is ZEROIZING
+     - the load waits. It starts at the earliest one edge after the slot becomes EMPTY, so BANK[c] reads EMPTY for at least one cycle in between.
+   * - a zeroization and a load both waiting for key setup
+     - the zeroization starts first
+   * - products of two contexts ready for the lanes
+     - granted round-robin (see `Timing and throughput`_), so the order between contexts is free
 
 Timing and throughput
 ---------------------
