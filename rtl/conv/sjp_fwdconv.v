@@ -390,9 +390,6 @@ module sjp_fwdconv #(
             compare_done_count <= {(WORDS_W + 1) {1'b0}};
             cv_group <= {GROUP_W{1'b0}};
             cv_groups <= fc_groups(fc_class);
-            cv_word <= {WORDS_W{1'b0}};
-            cv_slot <= 2'd0;
-            cv_group_open <= 1'b0;
             if (fc_error) fc_state <= ST_DONE;
             else begin
               fc_rs_valid <= 1'b1;
