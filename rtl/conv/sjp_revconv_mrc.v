@@ -75,18 +75,7 @@ module sjp_revconv_mrc #(
   wire mrc_last_digit = (mrc_digit_channel == mrc_k - 1'b1);
 
   // left channel tables
-  // The generated functions decode every index of both bases. We pack only the
-  // left channels into constants, which keeps the ROMs built from them small.
-  function [K_MAX*C_W-1:0] left_c_table;
-    input integer count;
-    integer channel;
-    begin
-      left_c_table = {(K_MAX * C_W) {1'b0}};
-      for (channel = 0; channel < count; channel = channel + 1) begin
-        left_c_table[channel*C_W+:C_W] = sjp_modulus_c({channel[CH_W-1:0], 1'b0});
-      end
-    end
-  endfunction
+  `include "sjp_left_moduli.vh"
 
   // The Garner table is split at the top channel bit, so each half stays
   // within the flow's limit when synthesis turns it into a ROM.
@@ -103,7 +92,6 @@ module sjp_revconv_mrc #(
     end
   endfunction
 
-  localparam [K_MAX*C_W-1:0] LEFT_C = left_c_table(K_MAX);
   localparam [HALF*WORD-1:0] GARNER_LOW = garner_half(0);
   localparam [HALF*WORD-1:0] GARNER_HIGH = garner_half(HALF);
 
@@ -365,41 +353,41 @@ module sjp_revconv_mrc #(
   // pipeline valid flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mrc_valid_s1  <= 1'b0;
-      mrc_valid_s2  <= 1'b0;
-      mrc_valid_s3  <= 1'b0;
-      mrc_valid_s4  <= 1'b0;
-      mrc_valid_s5  <= 1'b0;
-      mrc_valid_s6  <= 1'b0;
-      mrc_valid_s7  <= 1'b0;
-      mrc_valid_s8  <= 1'b0;
-      mrc_valid_s9  <= 1'b0;
-      mrc_valid_s10 <= 1'b0;
-      mrc_valid_s11 <= 1'b0;
-      mrc_valid_s12 <= 1'b0;
-      mrc_valid_s13 <= 1'b0;
-      mrc_valid_s14 <= 1'b0;
-      mrc_valid_s15 <= 1'b0;
-      mrc_valid_s16 <= 1'b0;
+      mrc_valid_s1   <= 1'b0;
+      mrc_valid_s2   <= 1'b0;
+      mrc_valid_s3   <= 1'b0;
+      mrc_valid_s4   <= 1'b0;
+      mrc_valid_s5   <= 1'b0;
+      mrc_valid_s6   <= 1'b0;
+      mrc_valid_s7   <= 1'b0;
+      mrc_valid_s8   <= 1'b0;
+      mrc_valid_s9   <= 1'b0;
+      mrc_valid_s10  <= 1'b0;
+      mrc_valid_s11  <= 1'b0;
+      mrc_valid_s12  <= 1'b0;
+      mrc_valid_s13  <= 1'b0;
+      mrc_valid_s14  <= 1'b0;
+      mrc_valid_s15  <= 1'b0;
+      mrc_valid_s16  <= 1'b0;
       mrc_take_y_s16 <= 1'b0;
       mrc_take_v_s16 <= 1'b0;
     end else begin
-      mrc_valid_s1  <= mrc_issue_digit || mrc_issue_update;
-      mrc_valid_s2  <= mrc_valid_s1;
-      mrc_valid_s3  <= mrc_valid_s2;
-      mrc_valid_s4  <= mrc_valid_s3;
-      mrc_valid_s5  <= mrc_valid_s4;
-      mrc_valid_s6  <= mrc_valid_s5;
-      mrc_valid_s7  <= mrc_valid_s6;
-      mrc_valid_s8  <= mrc_valid_s7;
-      mrc_valid_s9  <= mrc_valid_s8;
-      mrc_valid_s10 <= mrc_valid_s9;
-      mrc_valid_s11 <= mrc_valid_s10;
-      mrc_valid_s12 <= mrc_valid_s11;
-      mrc_valid_s13 <= mrc_valid_s12;
-      mrc_valid_s14 <= mrc_valid_s13;
-      mrc_valid_s15 <= mrc_valid_s14;
-      mrc_valid_s16 <= mrc_valid_s15;
+      mrc_valid_s1   <= mrc_issue_digit || mrc_issue_update;
+      mrc_valid_s2   <= mrc_valid_s1;
+      mrc_valid_s3   <= mrc_valid_s2;
+      mrc_valid_s4   <= mrc_valid_s3;
+      mrc_valid_s5   <= mrc_valid_s4;
+      mrc_valid_s6   <= mrc_valid_s5;
+      mrc_valid_s7   <= mrc_valid_s6;
+      mrc_valid_s8   <= mrc_valid_s7;
+      mrc_valid_s9   <= mrc_valid_s8;
+      mrc_valid_s10  <= mrc_valid_s9;
+      mrc_valid_s11  <= mrc_valid_s10;
+      mrc_valid_s12  <= mrc_valid_s11;
+      mrc_valid_s13  <= mrc_valid_s12;
+      mrc_valid_s14  <= mrc_valid_s13;
+      mrc_valid_s15  <= mrc_valid_s14;
+      mrc_valid_s16  <= mrc_valid_s15;
       // The digit channel holds from the round's first update to its end.
       mrc_take_y_s16 <= mrc_valid_s15 && !mrc_is_digit_s15 && (mrc_j_s15 == mrc_digit_channel);
       mrc_take_v_s16 <= mrc_valid_s15 && mrc_is_digit_s15;

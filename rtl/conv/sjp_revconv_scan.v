@@ -148,16 +148,15 @@ module sjp_revconv_scan #(
   reg [5:0] scan_lzc;
   reg [BIT_W-1:0] scan_msb;
   reg scan_large;
-  wire [BIT_W-1:0] scan_msb_next = {scan_top_index, 6'b111111} -
-      {{(BIT_W - 6) {1'b0}}, scan_lzc};
+  wire [BIT_W-1:0] scan_msb_next = {scan_top_index, 6'b111111} - {{(BIT_W - 6) {1'b0}}, scan_lzc};
   integer scan_byte;
   always @(posedge clk) begin
     for (scan_byte = 0; scan_byte < 8; scan_byte = scan_byte + 1) begin
       scan_byte_nonzero[scan_byte] <= |scan_top_word[scan_byte*8+:8];
       scan_byte_zeros[scan_byte*3+:3] <= byte_zeros(scan_top_word[scan_byte*8+:8]);
     end
-    scan_lzc <= leading_zeros(scan_byte_nonzero, scan_byte_zeros);
-    scan_msb <= scan_msb_next;
+    scan_lzc   <= leading_zeros(scan_byte_nonzero, scan_byte_zeros);
+    scan_msb   <= scan_msb_next;
     scan_large <= (scan_msb_next >= TOP_BITS - 1);
   end
 
@@ -211,10 +210,10 @@ module sjp_revconv_scan #(
       // A start comes only while the scan is idle or done, and it is a
       // register, so it clears the kept words without a state decode.
       if (scn_start) begin
-        scan_top_index <= {R_ADDR_W{1'b0}};
-        scan_top_word <= {DWORD{1'b0}};
+        scan_top_index  <= {R_ADDR_W{1'b0}};
+        scan_top_word   <= {DWORD{1'b0}};
         scan_below_word <= {DWORD{1'b0}};
-        scan_previous <= {DWORD{1'b0}};
+        scan_previous   <= {DWORD{1'b0}};
       end
     end
   end
