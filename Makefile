@@ -13,12 +13,15 @@ CHECKERS    = $(wildcard dv/checkers/*.sv)
 
 all: lint test elab
 
-# lint: Verilator -Wall and slang on each build
+# lint: Verilator -Wall and slang on each build, and Verible formatting of every RTL file
 lint:
 	$(VERILATOR) --lint-only -Wall -F rtl/sjp_large.f --top-module sjp_top
 	$(VERILATOR) --lint-only -Wall -F rtl/sjp_small.f --top-module sjp_top
 	slang -q -F rtl/sjp_large.f --top sjp_top
 	slang -q -F rtl/sjp_small.f --top sjp_top
+	@files=$$(grep -v '^[+-]' rtl/sjp.f | sed 's#^#rtl/#'); [ -n "$$files" ] || exit 1; \
+	failed=0; for file in $$files; do verible-verilog-format --verify $$file || failed=1; done; \
+	[ $$failed = 0 ] && echo "verible: every file of rtl/sjp.f is formatted"
 
 # elab: Yosys reads the whole design, no latch, loop, undriven or multiply driven net
 elab:
