@@ -74,3 +74,12 @@ formal:
 	  elif grep -q "^formal_$$task *|" dv/known_failures.list; then echo "KNOWN formal_$$task ($$result)"; \
 	  else echo "FAIL formal_$$task ($$result)"; failed=1; fi; \
 	done; exit $$failed
+
+# pnr: every unit of the layout plan through the flow to the final report at the
+# large build's parameters, then checked from the reports. PNR_UNITS=sjp_lane
+# lays out one unit alone.
+PNR_UNITS ?= sjp_lane sjp_host sjp_axi_master sjp_keystore sjp_lane_tree sjp_lane_check \
+  sjp_exp_job sjp_seq sjp_revconv sjp_keysetup sjp_fwdconv_engine sjp_ctxmgr
+.PHONY: pnr
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)

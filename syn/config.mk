@@ -63,6 +63,19 @@ export ADDITIONAL_TYP_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_ty
 export ADDITIONAL_SLOW_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
 export ADDITIONAL_FAST_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 
+# layout of one unit
+# Each unit is laid out alone with the large build's parameters, so its
+# settings are keyed by DESIGN here and every run shares this file and the SDC.
+export PDN_TCL = $(SJP_ROOT)/syn/pdn.tcl
+export MACRO_PLACE_HALO = 20 20
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 4
+
+ifeq ($(DESIGN),sjp_lane)
+  export CORE_UTILIZATION = 45
+  export PLACE_DENSITY = 0.62
+endif
+
 # floorplan, placement and repair
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
