@@ -83,3 +83,10 @@ PNR_UNITS ?= sjp_lane sjp_host sjp_axi_master sjp_keystore sjp_lane_tree sjp_lan
 .PHONY: pnr
 pnr:
 	bash syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+
+# netlist: the synthesized small build runs the top-level test rsa_public_1024 in
+# Verilator and leaves reset with known control outputs in Icarus. It
+# synthesizes the small build first when build/syn holds no netlist of it.
+.PHONY: netlist
+netlist:
+	bash syn/netlist.sh $(BUILD)/netlist $(BUILD)/syn
