@@ -27,9 +27,10 @@ add_pdn_connect -grid {grid} -layers {Metal1 TopMetal1}
 add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
 # SRAM macro grid
-# The macro supply pins are Metal4 bars along one edge of the macro, so we run
-# Metal5 stripes across the macro at a pitch that lands several on those bars
-# in any orientation and join them up to the TopMetal1 stripes of the core grid.
+# The macro supply pins are Metal4 bars over the whole height of the macro, so
+# Metal5 stripes across the macro join them up to the TopMetal1 stripes of the
+# core grid. Metal5 is the only horizontal routing layer over a macro, so the
+# stripes are kept sparse.
 set sram_cells {}
 foreach inst [[ord::get_db_block] getInsts] {
   set master [[$inst getMaster] getName]
@@ -40,7 +41,7 @@ foreach inst [[ord::get_db_block] getInsts] {
 if {[llength $sram_cells] > 0} {
   define_pdn_grid -macro -name {sram} -voltage_domains {CORE} -cells $sram_cells \
     -halo {2.0 2.0} -grid_over_boundary
-  add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -pitch {12.0} -offset {4.0}
+  add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -pitch {50.0} -offset {10.0}
   add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
   add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
 }
