@@ -2,14 +2,12 @@
 BUILD      ?= build
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
-VFLAGS      = --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
-              -CFLAGS -O1 -j $(JOBS)
 LARGE       = -GLANES=32 -GCONTEXTS=16 -GMAX_BITS=4096
 SMALL       = -GLANES=8 -GCONTEXTS=4 -GMAX_BITS=2048
 RTL_F       = rtl/sjp.f
 CHECKERS    = $(wildcard dv/checkers/*.sv)
 
-.PHONY: all lint test elab synth clean tables vectors
+.PHONY: all lint test test-long elab synth clean tables vectors
 
 all: lint test elab
 
@@ -25,9 +23,13 @@ elab:
 	bash scripts/elab.sh large $(LARGE)
 	bash scripts/elab.sh small $(SMALL)
 
-# test: every self-checking test on fixed seeds, both builds, each writing its coverage data
+# test: every self-checking test of dv/tests.list, both builds, each writing its coverage data
 test:
 	JOBS=$(JOBS) bash scripts/run_tests.sh $(BUILD)
+
+# test-long: the long runs of dv/tests_long.list, outside CI
+test-long:
+	JOBS=$(JOBS) bash scripts/run_tests.sh $(BUILD) . dv/tests_long.list
 
 # coverage: the data of the last make test merged, at least 90% on rtl/ and every cover point
 .PHONY: coverage
@@ -53,11 +55,11 @@ synth-unit:
 	$(if $(TOP),,$(error synth-unit needs TOP=<module>))
 	bash syn/synth.sh $(TOP) $(or $(SIZE),large) $(BUILD)/syn
 
-# mutants: every row of dv/mutants.tsv on its own copy, against its test. Unchanged
-# objects are taken from the models of make test when they are there.
+# mutants: every row of dv/mutants.tsv on its own copy, against its test, built from
+# the objects of the models of the last make test
 .PHONY: mutants
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants --reuse $(BUILD)/obj --jobs $(JOBS)
+	python3 scripts/mutants.py run --build $(BUILD) --jobs $(JOBS)
 
 # formal: SymbiYosys on the context manager at CONTEXTS=2, LANES=8, MAX_BITS=2048.
 # Every task must end PASS. One that fails or stays undecided fails the target,

@@ -14,6 +14,9 @@ if [[ "${1:-}" == --config ]]; then
   # includes it, so an excluded header is switched off at each `include.
   config=$({
     echo '`verilator_config'
+    # testbench code is not measured, so it carries no line counters
+    echo 'coverage_off -file "*dv/tb/*"'
+    echo 'coverage_off -file "*dv/unit/*"'
     awk -F'|' '!/^#/ && $2 ~ /^ *\* *$/ {gsub(/ /, "", $1); print $1}' dv/coverage_exclusions.list \
       | while read -r file; do
         echo "coverage_off -file \"*$file\""

@@ -4,15 +4,12 @@
 import argparse
 import difflib
 import hashlib
-import heapq
-import itertools
 import os
 import re
 import shutil
 import subprocess
 import sys
 import tempfile
-import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -37,9 +34,8 @@ UNITS = [
 # The host port and AXI master have no unit test, so the top-level testbench
 # runs the tests that exercise each of them.
 TOP_TESTS = {
-    "rtl/host/sjp_host.v": "top_large +TEST=registers,bad_command,queue_full,cpl_queue_full,"
-                           "rsa_public_1024",
-    "rtl/host/sjp_axi_master.v": "top_large +TEST=rsa_public_1024,bus_error,abort_running",
+    "rtl/host/sjp_host.v": "top_large_registers",
+    "rtl/host/sjp_axi_master.v": "top_large_rsa_public_1024",
 }
 
 # A line is control logic when an identifier of its target or condition ends in
@@ -473,11 +469,10 @@ def draw(args):
 
 RESULTS = ("KILLED", "EQUIVALENT", "WAIVED", "SURVIVED", "TIMEOUT", "NO-BUILD", "LINE-GONE",
            "ERROR")
-# Verilator and the C++ compiler each get this long for one model. A mutant's
-# test gets five times its baseline time and at least a minute.
+# A mutant's test gets five times the run time of its test in make test, and at
+# least a minute. Verilator and the compiler get half an hour for one model.
 BUILD_LIMIT = 1800
 PROOF_LIMIT = 600
-BASELINE_LIMIT = 900
 LIMIT_FACTOR = 5
 MIN_LIMIT = 60
 MAX_WAIVERS = 2
@@ -501,27 +496,6 @@ engine abc pdr
 """
 
 
-# The flags that scripts/run_tests.sh adds to the top-level models, so that their
-# objects can be reused here
-TOP_LEVEL_FLAGS = "-fno-inline-funcs-eager -fno-expand"
-
-
-def test_entry(test, tree=ROOT):
-    """Returns (top, parameters, sources, run arguments, Verilator flags) for a test."""
-    name, *extra = test.split()
-    with open(os.path.join(tree, "dv", "tests.list")) as handle:
-        for text in handle:
-            fields = [field.strip() for field in text.split("|")]
-            if name == "top_large" and fields[0].startswith("top_large_"):
-                # the +TEST list of the row replaces that of the first top-level test
-                fields[4] = re.sub(r"\s*\+TEST=\S+", "", fields[4])
-            elif fields[0] != name:
-                continue
-            flags = fields[5] + (" " + TOP_LEVEL_FLAGS if fields[1] == "tb_sjp_top" else "")
-            return fields[1], fields[2], fields[3], " ".join([fields[4]] + extra), flags
-    return None
-
-
 def claim(row):
     """Returns ("equivalent" | "waived" | "", reason) from the waiver column."""
     text = row["waiver"].strip()
@@ -529,6 +503,45 @@ def claim(row):
         if text.startswith(kind + ":"):
             return kind, text[len(kind) + 1:].strip()
     return ("", "") if not text else ("unknown", text)
+
+
+def read_models(build):
+    """The models of make test, as scripts/run_tests.sh lists them: test name to
+    (model folder, top, Verilator command, compiler flags, run arguments)."""
+    path = os.path.join(build, "tests", "tests.models")
+    models = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for text in handle:
+                fields = text.rstrip("\n").split("|")
+                if len(fields) == 6:
+                    models[fields[0]] = fields[1:]
+    return models
+
+
+def clean_summary(log):
+    """True when the last 'N passed, M failed' line of a log has N above 0 and M 0."""
+    last = None
+    with open(log, errors="replace") as handle:
+        for text in handle:
+            found = re.match(r"([0-9]+) passed, ([0-9]+) failed", text)
+            if found:
+                last = found
+    return bool(last) and int(last.group(1)) > 0 and int(last.group(2)) == 0
+
+
+def baseline(build, name):
+    """Returns the seconds that the test took in make test, or None if it did not pass."""
+    log = os.path.join(build, "tests", name + ".log")
+    try:
+        with open(os.path.join(build, "tests", name + ".rc")) as handle:
+            if handle.read().strip() != "0" or not clean_summary(log):
+                return None
+        with open(log, errors="replace") as handle:
+            found = re.findall(r"walltime ([0-9.]+) s", handle.read())
+    except OSError:
+        return None
+    return float(found[-1]) if found else None
 
 
 # Finding a row's line
@@ -559,8 +572,9 @@ def line_from_history(row, lines):
 
 
 def locate(row, tree):
-    """Returns (line or None, note) for a row in the tree. A line of None means the row
-    cannot run, and the note says why."""
+    """Returns (file, line, note) for a row in the tree. A line of None means the row
+    cannot run, and the note says why. A text that left its file for exactly one
+    place in another file is found there."""
     path = os.path.join(tree, row["file"])
     hint = int(row["line"])
     hits = []
@@ -569,19 +583,18 @@ def locate(row, tree):
             lines = handle.read().split("\n")
         hits = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
     if hint in hits:
-        return hint, ""
+        return row["file"], hint, ""
     if len(hits) == 1:
-        return hits[0], f"moved from line {hint} to {hits[0]}"
+        return row["file"], hits[0], f"moved from line {hint} to {hits[0]}"
     if hits:
         mapped = line_from_history(row, lines)
         places = ", ".join(str(hit) for hit in hits)
         if mapped in hits:
-            return mapped, f"moved from line {hint} to {mapped}, found by the file's history " \
-                           f"among lines {places}"
-        return None, f"old text at lines {places}, none at {hint}, and the history does not " \
-                     f"tell which"
+            return row["file"], mapped, f"moved from line {hint} to {mapped}, found by the " \
+                                        f"file's history among lines {places}"
+        return row["file"], None, f"old text at lines {places}, none at {hint}, and the " \
+                                  f"history does not tell which"
 
-    # a split file or a line moved to another file is reported, never mutated
     elsewhere = []
     for folder, _dirs, names in os.walk(os.path.join(tree, "rtl")):
         for name in sorted(names):
@@ -591,66 +604,41 @@ def locate(row, tree):
             with open(other) as handle:
                 for number, text in enumerate(handle, 1):
                     if text.strip() == row["old"]:
-                        elsewhere.append(f"{os.path.relpath(other, tree)}:{number}")
+                        elsewhere.append((os.path.relpath(other, tree), number))
     state = "file gone" if not os.path.exists(path) else "old text gone"
+    if len(elsewhere) == 1:
+        file, number = elsewhere[0]
+        return file, number, f"{state}, moved to {file}:{number}"
     if elsewhere:
-        return None, f"{state}, the text is now in {', '.join(elsewhere)}"
-    return None, state
+        places = ", ".join(f"{file}:{number}" for file, number in elsewhere)
+        return row["file"], None, f"{state}, the text is in {places}"
+    return row["file"], None, state
 
 
-def mutated(row, line, text):
-    """Returns the file text with the row's new text on its line, indented as before."""
-    lines = text.split("\n")
+def apply_row(row, file, line, source):
+    """Puts the row's new text on its line, indented as before."""
+    path = os.path.join(source, file)
+    with open(path) as handle:
+        lines = handle.read().split("\n")
     old = lines[line - 1]
     lines[line - 1] = old[:len(old) - len(old.lstrip())] + row["new"]
-    return "\n".join(lines)
-
-
-def apply_row(row, line, source):
-    path = os.path.join(source, row["file"])
-    with open(path) as handle:
-        text = handle.read()
     with open(path, "w") as handle:
-        handle.write(mutated(row, line, text))
+        handle.write("\n".join(lines))
 
 
 # Building and running
 
-class Cores:
-    """Hands out cores by priority, then in the order they were asked for, so that builds
-    and runs together never use more than the limit."""
-
-    def __init__(self, count):
-        self.count = count
-        self.free = count
-        self.waiting = []
-        self.tickets = itertools.count()
-        self.condition = threading.Condition()
-
-    def take(self, count, priority):
-        count = min(count, self.count)
-        with self.condition:
-            key = (priority, next(self.tickets))
-            heapq.heappush(self.waiting, key)
-            self.condition.wait_for(lambda: self.waiting[0] == key and self.free >= count)
-            heapq.heappop(self.waiting)
-            self.free -= count
-            self.condition.notify_all()
-        return count
-
-    def give(self, count):
-        with self.condition:
-            self.free += count
-            self.condition.notify_all()
-
-
 def command(arguments, cwd, log, limit, append=False):
-    """Runs a command into a log and returns its exit code, or None after the time limit."""
+    """Runs a command into a log and returns its exit code, or None after the time limit.
+    A time-out stops every process the command started."""
     with open(log, "a" if append else "w") as out:
+        process = subprocess.Popen(arguments, shell=isinstance(arguments, str), cwd=cwd,
+                                   stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            return subprocess.run(arguments, shell=isinstance(arguments, str), cwd=cwd,
-                                  stdout=out, stderr=subprocess.STDOUT, timeout=limit).returncode
+            return process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
             return None
 
 
@@ -660,37 +648,6 @@ def first_line(log, pattern):
             if re.search(pattern, text):
                 return text.strip()[:150]
     return ""
-
-
-def clean_summary(log):
-    """True when the last 'N passed, M failed' line of a log has N above 0 and M 0."""
-    last = None
-    with open(log, errors="replace") as handle:
-        for text in handle:
-            found = re.match(r"([0-9]+) passed, ([0-9]+) failed", text)
-            if found:
-                last = found
-    return bool(last) and int(last.group(1)) > 0 and int(last.group(2)) == 0
-
-
-# The coverage flags of make test, so that the generated code matches its models and
-# their objects can be reused. Set by run().
-COVERAGE_FLAGS = ""
-
-
-def verilate(source, objdir, entry, log):
-    top, params, sources, _runargs, vflags = entry
-    return command(f"verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint "
-                   f"-Wno-style --x-assign unique --x-initial unique {COVERAGE_FLAGS} "
-                   f"-F rtl/sjp.f {vflags} "
-                   f"{params} {sources} dv/checkers/*.sv --top-module {top} -Mdir {objdir}",
-                   source, log, BUILD_LIMIT)
-
-
-def compile_model(objdir, top, log, jobs):
-    return command(["make", "-C", objdir, "-f", f"V{top}.mk", "-j", str(jobs), "OPT_FAST=-O1",
-                    "OPT_SLOW=-O0", "OPT_GLOBAL=-O1", f"V{top}"], None, log, BUILD_LIMIT,
-                   append=True)
 
 
 def same_file(first, second):
@@ -704,9 +661,9 @@ def same_file(first, second):
 
 
 def reuse_objects(base, objdir):
-    """Takes every object of the baseline build whose generated sources are unchanged,
+    """Takes every object of the make test model whose generated sources are unchanged,
     so that make only compiles what the mutant changed. Returns the number of generated
-    files that differ from the baseline."""
+    files that differ."""
     generated = (".cpp", ".h", ".mk")
     changed = 0
     for name in os.listdir(objdir):
@@ -721,8 +678,7 @@ def reuse_objects(base, objdir):
         if not os.path.isfile(there):
             continue
         if os.path.exists(here):
-            # The mutant may have been generated before the baseline was compiled, so a
-            # changed file is dated now to be newer than every copied object.
+            # a changed source is dated now, to be newer than every copied object
             if same_file(here, there):
                 stat = os.stat(there)
                 os.utime(here, ns=(stat.st_atime_ns, stat.st_mtime_ns))
@@ -733,29 +689,10 @@ def reuse_objects(base, objdir):
     return changed
 
 
-def best_donor(folders, top, objdir):
-    """Returns the finished build of the same top in one of the folders (the models of make
-    test or of the last run) that shares the most generated files with objdir, or None."""
-    mine = {name for name in os.listdir(objdir) if name.endswith((".cpp", ".h", ".mk"))}
-    best, best_count = None, 0
-    candidates = [os.path.join(folder, name) for folder in folders if os.path.isdir(folder)
-                  for name in sorted(os.listdir(folder)) if name.startswith(top + "-")]
-    for donor in candidates:
-        if not os.path.isfile(os.path.join(donor, f"V{top}")):
-            continue
-        count = sum(1 for file in mine if os.path.isfile(os.path.join(donor, file)) and
-                    same_file(os.path.join(donor, file), os.path.join(objdir, file)))
-        if count > best_count:
-            best, best_count = donor, count
-    return best
-
-
-def simulate(source, objdir, entry, log, limit):
+def simulate(source, binary, runargs, log, limit):
     """Returns (verdict, seconds, detail), the verdict being pass, fail, timeout or error."""
-    top, _params, _sources, runargs, _vflags = entry
     started = time.time()
-    # exec, so that the time limit stops the model and not only the shell
-    code = command(f"exec stdbuf -oL {objdir}/V{top} +verilator+rand+reset+2 {runargs} "
+    code = command(f"exec stdbuf -oL {binary} +verilator+rand+reset+2 {runargs} "
                    f"+verilator+coverage+file+/dev/null", source, log, limit)
     seconds = time.time() - started
     failure = first_line(log, FAILURE)
@@ -774,14 +711,6 @@ def simulate(source, objdir, entry, log, limit):
     return "error", seconds, f"exit code {code} and no verdict in the log"
 
 
-def copy_tree(origin, target):
-    if os.path.exists(target):
-        shutil.rmtree(target)
-    os.makedirs(target)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(os.path.join(origin, folder), os.path.join(target, folder))
-
-
 def design_script(source, module):
     """Reads the unit from a tree with every register starting at its reset value, because
     nothing in the design relies on a power-up value."""
@@ -790,43 +719,28 @@ def design_script(source, module):
             f"sim -clock clk -resetn rst_n -rstlen 2 -n 1 -w {module}\n")
 
 
-def run_group(arguments, cwd, log, limit):
-    """Like command(), but a time-out stops every process the command started."""
-    with open(log, "w") as out:
-        process = subprocess.Popen(arguments, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            return process.wait(timeout=limit)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, 9)
-            process.wait()
-            return None
-
-
-def prove(row, base_source, folder, jobs):
-    """Proves the mutated unit under folder/src equivalent to the baseline with eqy.
+def prove(row, file, folder):
+    """Proves the mutated unit under folder/src equivalent to the tree's with eqy.
     Returns (passed, detail)."""
     name = PROOF_RULES.format(id=row["id"])
-    rules = os.path.join(base_source, name)
+    rules = os.path.join(ROOT, name)
     if not os.path.exists(rules):
         return False, f"no {name}"
-    with open(os.path.join(base_source, row["file"])) as handle:
+    with open(os.path.join(ROOT, file)) as handle:
         module = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M).group(1)
     with open(rules) as handle:
         extra = handle.read()
 
-    folder = os.path.abspath(folder)
     proof = os.path.join(folder, "proof")
     shutil.rmtree(proof, ignore_errors=True)
     os.makedirs(proof)
     config = os.path.join(proof, "equiv.eqy")
     with open(config, "w") as handle:
-        handle.write(f"[gold]\n{design_script(base_source, module)}\n"
+        handle.write(f"[gold]\n{design_script(ROOT, module)}\n"
                      f"[gate]\n{design_script(os.path.join(folder, 'src'), module)}\n"
                      f"{extra}\n{PROOF_STRATEGIES}")
     log = os.path.join(proof, "eqy.log")
-    code = run_group(["eqy", "-f", "-j", str(jobs), "-d", "equiv", config], proof, log,
-                     PROOF_LIMIT)
+    code = command(["eqy", "-f", "-j", "1", "-d", "equiv", config], proof, log, PROOF_LIMIT)
     where = os.path.relpath(log, ROOT)
     if code is None:
         return False, f"eqy over the {PROOF_LIMIT} s limit, see {where}"
@@ -841,27 +755,77 @@ def prove(row, base_source, folder, jobs):
                 status = os.path.join(work, target)
                 if not os.path.exists(status) or not open(status).read().startswith("PASS"):
                     failed.append(target.split("/")[1])
-    missing = first_line(log, r"Cannot find (first |second )?entity")
     if code == 0 and os.path.exists(os.path.join(work, "PASS")) and partitions and not failed:
-        seconds = first_line(log, r"Elapsed clock time").split()[-1].strip("()")
-        return True, f"proved by eqy, {partitions} partitions in {seconds} s"
+        return True, f"proved by eqy, {partitions} partitions"
     detail = f"{len(failed)} of {partitions} partitions not proved, first {failed[0]}" \
         if failed else f"eqy exit code {code}"
-    return False, detail + (f", {missing}" if missing else "") + f", see {where}"
+    return False, f"{detail}, see {where}"
+
+
+def mutant(row, build, models):
+    """Applies one row to a copy of the tree, builds its test's model from the objects of
+    make test and runs it. Returns (result, seconds, detail, note)."""
+    kind, reason = claim(row)
+    if kind == "unknown":
+        return "ERROR", 0.0, "the waiver column starts with neither 'equivalent:' nor " \
+                             "'waived:'", ""
+    file, line, note = locate(row, ROOT)
+    if line is None:
+        return "LINE-GONE", 0.0, note, ""
+    name, *extra = row["test"].split()
+    if name not in models:
+        return "ERROR", 0.0, f"test {name} has no model of make test in {build}", note
+    base_objdir, top, verilate, flags, runargs = models[name]
+    seconds = baseline(build, name)
+    if seconds is None or not os.path.isfile(os.path.join(base_objdir, f"V{top}")):
+        return "ERROR", 0.0, f"test {name} did not pass in make test", note
+
+    folder = os.path.join(build, "mutants", row["id"])
+    source = os.path.join(folder, "src")
+    objdir = os.path.join(folder, "obj")
+    log = os.path.join(folder, "build.log")
+    shutil.rmtree(folder, ignore_errors=True)
+    for part in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(source, part))
+    apply_row(row, file, line, source)
+    code = command(f"{verilate} -Mdir {objdir}", source, log, BUILD_LIMIT)
+    if code is None or code < 0:
+        return "ERROR", 0.0, f"Verilator over {BUILD_LIMIT} s or stopped, see {log}", note
+    if code != 0:
+        return "NO-BUILD", 0.0, first_line(log, r"%Error"), note
+    if not reuse_objects(base_objdir, objdir):
+        verdict, unchanged = "pass", " (its model is unchanged by the fault)"
+    else:
+        unchanged = ""
+        if command(f"make -C {objdir} -f V{top}.mk V{top} {flags}", None, log, BUILD_LIMIT,
+                   append=True) != 0:
+            return "ERROR", 0.0, f"C++ build failed, see {log}", note
+        if same_file(os.path.join(objdir, f"V{top}"), os.path.join(base_objdir, f"V{top}")):
+            return "ERROR", 0.0, "the model was not rebuilt", note
+        limit = max(MIN_LIMIT, LIMIT_FACTOR * seconds)
+        verdict, seconds, detail = simulate(source, os.path.join(objdir, f"V{top}"),
+                                            " ".join([runargs] + extra),
+                                            os.path.join(folder, "test.log"), limit)
+    if verdict == "fail":
+        # a killed model is not needed again, and a top-level one is large
+        shutil.rmtree(objdir, ignore_errors=True)
+        stale = f" (listed as {kind}, which no longer holds)" if kind else ""
+        return "KILLED", seconds, detail + stale, note
+    if verdict == "timeout":
+        return "TIMEOUT", seconds, detail, note
+    if verdict == "error":
+        return "ERROR", seconds, detail, note
+    if kind == "equivalent":
+        proved, detail = prove(row, file, folder)
+        return ("EQUIVALENT" if proved else "ERROR"), seconds, detail + unchanged, note
+    if kind == "waived":
+        return "WAIVED", seconds, reason + unchanged, note
+    return "SURVIVED", seconds, f"{name} passes with the fault in place" + unchanged, note
 
 
 def run(args):
-    global COVERAGE_FLAGS
     started = time.time()
-    cores = max(1, args.jobs)
     build = os.path.abspath(args.build)
-    os.makedirs(build, exist_ok=True)
-    config = subprocess.run(["bash", "scripts/coverage.sh", "--config",
-                             os.path.dirname(os.path.abspath(args.reuse))],
-                            cwd=ROOT, capture_output=True, text=True)
-    if config.returncode != 0:
-        sys.exit(f"coverage flags: {config.stderr.strip()}")
-    COVERAGE_FLAGS = config.stdout.strip()
     rows = read_table(args.table)
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
@@ -871,184 +835,32 @@ def run(args):
     if not args.only and len(rows) != TOTAL:
         print(f"mutants failed: {args.table} has {len(rows)} rows, {TOTAL} are required")
         return 1
+    models = read_models(build)
+    os.makedirs(os.path.join(build, "mutants"), exist_ok=True)
+    if not models:
+        print(f"mutants failed: no models of make test in {build}, run make test first")
+        return 1
 
-    # Every build and every mutant comes from this one copy, so that edits made to the
-    # tree during the run reach none of them. The last run's baseline models are kept
-    # only to lend objects whose sources are unchanged.
-    previous = os.path.join(build, "previous")
-    if os.path.isdir(os.path.join(build, "base")):
-        shutil.rmtree(previous, ignore_errors=True)
-        os.rename(os.path.join(build, "base"), previous)
-    base_source = os.path.join(build, "base", "src")
-    copy_tree(ROOT, base_source)
-    head = (git("rev-parse", "--short", "HEAD") or "no git").strip()
-    changed = git("status", "--porcelain", "--", "rtl", "dv")
-    print(f"tree {head}" + (", with uncommitted changes under rtl/ or dv/" if changed else ""),
-          flush=True)
-
+    # top-level rows first, because they take longest
+    order = sorted(rows, key=lambda row: (not row["test"].startswith("top"), int(row["id"])))
+    with ThreadPoolExecutor(max(1, args.jobs)) as threads:
+        futures = {row["id"]: threads.submit(mutant, row, build, models) for row in order}
     outcome = {}
-    located = {}
-    for row in rows:
-        line, note = locate(row, base_source)
-        if line is None:
-            outcome[row["id"]] = ("LINE-GONE", 0.0, note)
-        elif test_entry(row["test"], base_source) is None:
-            outcome[row["id"]] = ("ERROR", 0.0, f"test {row['test']} is not in dv/tests.list")
-        elif claim(row)[0] == "unknown":
-            outcome[row["id"]] = ("ERROR", 0.0, "the waiver column starts with neither "
-                                                "'equivalent:' nor 'waived:'")
-        else:
-            located[row["id"]] = (line, note)
-
-    tests = sorted({row["test"] for row in rows if row["id"] in located})
-    build_of = {}
-    for test in tests:
-        top, params, sources, _runargs, vflags = test_entry(test, base_source)
-        build_of[test] = f"{top}-" + hashlib.md5(
-            f"{top} {params} {sources} {vflags}".encode()).hexdigest()[:8]
-    pool = Cores(cores)
-
-    spent = {}
-
-    def on_cores(count, priority, work, *arguments, step=None):
-        taken = pool.take(count, priority)
-        begin = time.time()
+    for id, future in futures.items():
         try:
-            return work(*arguments)
-        finally:
-            pool.give(taken)
-            if step:
-                spent[step] = spent.get(step, 0.0) + time.time() - begin
+            outcome[id] = future.result()
+        except Exception as error:
+            outcome[id] = ("ERROR", 0.0, f"{type(error).__name__}: {error}", "")
 
-    def base_build(key):
-        test = next(t for t in tests if build_of[t] == key)
-        entry = test_entry(test, base_source)
-        objdir = os.path.join(build, "base", key)
-        log = objdir + ".build.log"
-        if on_cores(1, (0,), verilate, base_source, objdir, entry, log,
-                    step=("base " + key, "verilate")) != 0:
-            return f"baseline build failed, see {os.path.relpath(log, ROOT)}"
-        donor = best_donor([args.reuse, previous], entry[0], objdir)
-        if donor:
-            reuse_objects(donor, objdir)
-        if on_cores(2, (0,), compile_model, objdir, entry[0], log, min(2, cores),
-                    step=("base " + key, "compile")) != 0:
-            return f"baseline compile failed, see {os.path.relpath(log, ROOT)}"
-        return ""
-
-    def base_run(test):
-        failure = builds[build_of[test]].result()
-        if failure:
-            return "error", 0.0, failure
-        tag = hashlib.md5(test.encode()).hexdigest()[:6]
-        log = os.path.join(build, "base", f"{test.split()[0]}-{tag}.log")
-        verdict, seconds, detail = on_cores(
-            1, (1,), simulate, base_source, os.path.join(build, "base", build_of[test]),
-            test_entry(test, base_source), log, BASELINE_LIMIT)
-        print(f"baseline {test}: {verdict} in {seconds:.0f} s", flush=True)
-        if verdict != "pass":
-            return verdict, seconds, f"baseline test {verdict}: {detail}, see " \
-                                     f"{os.path.relpath(log, ROOT)}"
-        return verdict, seconds, ""
-
-    def mutant(row):
-        line, _note = located[row["id"]]
-        test = row["test"]
-        entry = test_entry(test, base_source)
-        folder = os.path.join(build, row["id"])
-        source = os.path.join(folder, "src")
-        objdir = os.path.join(folder, "obj")
-        log = os.path.join(folder, "build.log")
-        index = order.index(row["id"])
-        kind, reason = claim(row)
-
-        # objects left by an earlier run would look newer than their sources
-        shutil.rmtree(folder, ignore_errors=True)
-        copy_tree(base_source, source)
-        apply_row(row, line, source)
-        code = on_cores(1, (2, 4, index), verilate, source, objdir, entry, log,
-                        step=(row["id"], "verilate"))
-        if code is None or code < 0:
-            return "ERROR", 0.0, f"Verilator over {BUILD_LIMIT} s or stopped, see " \
-                                 f"{os.path.relpath(log, ROOT)}"
-        failure = builds[build_of[test]].result()
-        if failure:
-            return "ERROR", 0.0, failure
-        if code != 0:
-            return "NO-BUILD", 0.0, first_line(log, r"%Error")
-        base_objdir = os.path.join(build, "base", build_of[test])
-        changed = reuse_objects(base_objdir, objdir)
-        if changed and on_cores(2, (2, 3, index), compile_model, objdir, entry[0], log,
-                                min(2, cores), step=(row["id"], "compile")) != 0:
-            return "ERROR", 0.0, f"C++ build failed, see {os.path.relpath(log, ROOT)}"
-        verdict, seconds, detail = baselines[test].result()
-        if verdict != "pass":
-            return "ERROR", 0.0, detail
-        if not changed:
-            verdict, seconds, unchanged = "pass", 0.0, " (its model is unchanged by the fault)"
-        else:
-            if same_file(os.path.join(objdir, f"V{entry[0]}"),
-                         os.path.join(base_objdir, f"V{entry[0]}")):
-                return "ERROR", 0.0, "the model was not rebuilt"
-            limit = max(MIN_LIMIT, LIMIT_FACTOR * seconds)
-            verdict, seconds, detail = on_cores(1, (2, 2, index), simulate, source, objdir,
-                                                entry, os.path.join(folder, "test.log"), limit,
-                                                step=(row["id"], "test"))
-            unchanged = ""
-        if verdict == "fail":
-            # a killed model is not needed again, and a top-level one is large
-            shutil.rmtree(objdir, ignore_errors=True)
-            stale = f" (listed as {kind}, which no longer holds)" if kind else ""
-            return "KILLED", seconds, detail + stale
-        if verdict == "timeout":
-            return "TIMEOUT", seconds, detail
-        if verdict == "error":
-            return "ERROR", seconds, detail
-        if kind == "equivalent":
-            proved, detail = on_cores(2, (2, 1, index), prove, row, base_source, folder,
-                                      min(2, cores), step=(row["id"], "proof"))
-            return ("EQUIVALENT" if proved else "ERROR"), seconds, detail + unchanged
-        if kind == "waived":
-            return "WAIVED", seconds, reason + unchanged
-        return "SURVIVED", seconds, f"{test} passes with the fault in place" + unchanged
-
-    # the top-level models take longest, so they are queued first
-    rows_by_id = {row["id"]: row for row in rows}
-    order = sorted(located, key=lambda id: (not rows_by_id[id]["test"].startswith("top"),
-                                            int(id)))
-    keys = sorted(set(build_of.values()), key=lambda key: not key.startswith("tb_sjp_top"))
-    with ThreadPoolExecutor(len(keys) + len(tests) + len(order) + 1) as threads:
-        builds = {key: threads.submit(base_build, key) for key in keys}
-        baselines = {test: threads.submit(base_run, test) for test in tests}
-        futures = {id: threads.submit(mutant, rows_by_id[id]) for id in order}
-        for id, future in futures.items():
-            try:
-                outcome[id] = future.result()
-            except Exception as error:
-                outcome[id] = ("ERROR", 0.0, f"{type(error).__name__}: {error}")
-
-    # one line per row
-    with open(os.path.join(build, "results.tsv"), "w") as out:
-        out.write("id\tunit\tclass\ttest\tresult\tverilate\tcompile\ttest seconds\tproof\t"
-                  "detail\n")
+    with open(os.path.join(build, "mutants", "results.tsv"), "w") as out:
+        out.write("id\tunit\ttest\tresult\tseconds\tdetail\n")
         for row in rows:
-            result, seconds, detail = outcome[row["id"]]
-            note = located.get(row["id"], (None, ""))[1]
-            times = "\t".join(f"{spent.get((row['id'], step), 0.0):.0f}"
-                              for step in ("verilate", "compile", "test", "proof"))
-            out.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{result}\t"
-                      f"{times}\t{detail}\n")
-            where = f"{row['file']}:{located.get(row['id'], (row['line'],))[0]}"
-            text = f"{row['id']:>3} {result:10} {row['unit']:8} {where} {row['operator']}"
-            text += f": {detail}" if detail else ""
-            text += f" [{note}]" if note else ""
-            print(text)
-
-    with open(os.path.join(build, "baselines.tsv"), "w") as out:
-        out.write("model\tverilate\tcompile\n")
-        for key in keys:
-            out.write(f"{key}\t{spent.get(('base ' + key, 'verilate'), 0.0):.0f}\t"
-                      f"{spent.get(('base ' + key, 'compile'), 0.0):.0f}\n")
+            result, seconds, detail, note = outcome[row["id"]]
+            out.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{result}\t{seconds:.0f}\t"
+                      f"{detail}\n")
+            text = f"{row['id']:>3} {result:10} {row['unit']:8} {row['file']}:{row['line']} " \
+                   f"{row['operator']}" + (f": {detail}" if detail else "")
+            print(text + (f" [{note}]" if note else ""))
 
     if args.record:
         recorded = read_table(args.table)
@@ -1058,7 +870,7 @@ def run(args):
         write_rows(recorded, append=False, path=args.table)
 
     counts = {result: 0 for result in RESULTS}
-    for result, _seconds, _detail in outcome.values():
+    for result, *_ in outcome.values():
         counts[result] += 1
     waivers = sum(1 for row in read_table(args.table) if claim(row)[0] == "waived")
     failed = sum(counts[result] for result in ("SURVIVED", "TIMEOUT", "LINE-GONE", "ERROR"))
@@ -1067,41 +879,30 @@ def run(args):
     if waivers > MAX_WAIVERS:
         print(f"the table waives {waivers} rows, at most {MAX_WAIVERS} are allowed")
         failed += 1
-    if counts["TIMEOUT"]:
-        print("a row over the time limit needs a cycle watchdog in its testbench")
     if counts["NO-BUILD"]:
         print("a row that does not build leaves the table")
-    moved = [id for id, (_line, note) in located.items() if note]
-    if moved:
-        print(f"rows {', '.join(moved)} moved, scripts/mutants.py locate --relocate "
-              f"updates the table")
+    if any(outcome[id][3] for id in outcome):
+        print("rows moved, scripts/mutants.py locate --relocate updates the table")
     print(f"mutants {'failed' if failed else 'passed'}: {len(rows)} rows, {summary}, "
-          f"in {time.time() - started:.0f} s on {cores} cores")
+          f"in {time.time() - started:.0f} s on {args.jobs} cores")
     return 1 if failed else 0
 
 
 def relocate(args):
-    """Prints where every row's old text is now. With --relocate it writes the line column of
-    every row that moved and was found without doubt, and the file column of a row whose
-    text left a split file for exactly one other file."""
+    """Prints where every row's old text is now, and with --relocate writes the file and
+    line of every row that moved and was found without doubt."""
     rows = read_table(args.table)
     changed = 0
     missing = 0
     for row in rows:
-        line, note = locate(row, ROOT)
+        file, line, note = locate(row, ROOT)
         if line is None:
-            moved = re.fullmatch(r"(file|old text) gone, the text is now in ([^,:]+):(\d+)", note)
-            if args.relocate and moved:
-                print(f"{row['id']:>3} MOVED      {moved.group(2)}:{moved.group(3)}: {note}")
-                row["file"], row["line"] = moved.group(2), moved.group(3)
-                changed += 1
-                continue
             missing += 1
             print(f"{row['id']:>3} LINE-GONE  {row['file']}:{row['line']}: {note}")
         elif note:
-            print(f"{row['id']:>3} MOVED      {row['file']}:{line}: {note}")
+            print(f"{row['id']:>3} MOVED      {file}:{line}: {note}")
             if args.relocate:
-                row["line"] = str(line)
+                row["file"], row["line"] = file, str(line)
                 changed += 1
     if args.relocate and changed:
         write_rows(rows, append=False, path=args.table)
@@ -1122,15 +923,14 @@ def main():
     p.add_argument("--class", dest="kind", choices=["control", "datapath"],
                    help="and only lines of this class")
     p = sub.add_parser("run", parents=[table], help="apply every row to a copy and run its test")
-    p.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
+    p.add_argument("--build", default=os.path.join(ROOT, "build"),
+                   help="build folder of make test, whose models are reused")
     p.add_argument("--only", default="", help="comma-separated row ids")
-    p.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="cores to use")
-    p.add_argument("--reuse", default=os.path.join(ROOT, "build", "obj"),
-                   help="folder of the models of make test, whose unchanged objects are reused")
+    p.add_argument("--jobs", type=int, required=True, help="rows run at once")
     p.add_argument("--record", action="store_true", help="write the results into the table")
     p = sub.add_parser("locate", parents=[table],
                        help="report rows whose old text moved or is gone")
-    p.add_argument("--relocate", action="store_true", help="rewrite the line column")
+    p.add_argument("--relocate", action="store_true", help="rewrite the file and line columns")
     p = sub.add_parser("list", help="print the eligible lines of one file")
     p.add_argument("file")
     args = parser.parse_args()

@@ -492,7 +492,9 @@ task automatic test_perf_crt_2048();
   env.load_and_commit(c, key);
   env.drain(DRAIN_LONG, "2,048-bit private key");
 
-  for (int index = 0; index < 2; index++) begin
+  // A job's cycle count does not depend on its input (crt_timing shows
+  // it), so one job gives the figure. EM1 is signed in rsa_private_sizes.
+  for (int index = 0; index < 1; index++) begin
     sjp_cmd job = env.make_signing_job(c, key, index);
     longint unsigned start;
     longint unsigned finish;
@@ -522,14 +524,16 @@ task automatic test_perf_crt_2048();
 endtask
 
 // Private 2,048-bit key setup while every other context runs jobs of the
-// largest size. The jobs use a 16-bit e, so that each context completes a job
+// largest size. The jobs use an 8-bit e, so that each context completes a job
 // every few hundred thousand cycles even with 15 contexts sharing the lanes.
+// Key setups repeat back to back for as long as the loaded rates are measured,
+// so a shorter job also means fewer setups.
 task automatic test_perf_crt_key_setup_loaded();
   sjp_key load_key = private_key_of(2048);
-  sjp_key job_key = perf_key(env.keys[env.keys.size()-1], 64'hffff);
+  sjp_key job_key = perf_key(env.keys[env.keys.size()-1], 64'hff);
   int loader = CONTEXTS - 1;
   int intervals = 1;
-  int products = ladder_products(16);
+  int products = ladder_products(8);
   longint unsigned unloaded_at[16][$];
   longint unsigned loaded_at[16][$];
   longint unsigned setup_cycles[$];

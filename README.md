@@ -64,15 +64,29 @@ make test      # every self-checking test, both builds, with coverage data
 make coverage  # merges the coverage data of make test and checks it
 make formal    # SymbiYosys on the context manager
 make mutants   # the deliberate faults of dv/mutants.tsv against their tests
+make test-long # the long runs of dv/tests_long.list, outside CI
 make synth     # synthesis and timing of the whole large build
 make synth-unit TOP=sjp_lane   # synthesis and timing of one unit
 ```
 
-CI runs `bash .ci/run`, which checks the generated tables against their
-generator and runs `make lint elab test coverage formal mutants`. The
-coverage check and the mutant run use what `make test` left in `build/`
-(the coverage data and the unchanged objects of its models), so they come
-after it. `make synth` is not part of CI.
+Every target uses `JOBS` cores, which is `nproc` unless it is set
+(`make test JOBS=2`). CI runs `bash .ci/run`, which checks the generated
+tables against their generator and runs `make lint elab test coverage
+formal mutants`, with lint and elab beside `make test`. `make test`
+hands every model build and test run to one `make -j`, so a test starts
+as soon as its model is built, and `dv/tests.list` starts with the
+longest runs. The coverage check merges the data that `make test` wrote,
+and the mutant run builds each mutant from the objects of the `make
+test` model of its test, so both come after it. `make synth` and `make
+test-long` are not part of CI.
+
+`make test-long` runs the tests of `dv/tests_long.list`. Each repeats a
+case that a CI test already shows, at a cost that CI on two cores
+cannot carry.
+
+| test | cost | the CI test that shows its case |
+| --- | --- | --- |
+| `top_large_rsa_private_4096` | one RSA_PRIVATE job on the 4,096-bit vector key, over a million cycles | `top_large_private_corner_4096` signs with the 4,096-bit key whose N is at the top of its size and checks the package's signature |
 
 ## Verification
 
@@ -127,7 +141,10 @@ tests with no known failure, in about 31 minutes on 8 cores. The bound checkers 
   reason. Rows whose lines have left the RTL were dropped, and rows 32 to
   36 were drawn in their place with the same script. Row 34 was dropped
   in turn, because its line sat in key setup's conversion bus-error path,
-  which could never be taken and was removed.
+  which could never be taken and was removed. Rows 28 to 30, in the host
+  port, each ran a list of top-level tests and now run the one test that
+  killed them in `make mutants` (`top_large_rsa_public_1024` and
+  `top_large_registers`).
 
 ## Measured results
 
