@@ -3,13 +3,11 @@
 
 import argparse
 import difflib
-import hashlib
 import os
 import re
 import shutil
 import subprocess
 import sys
-import tempfile
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -19,7 +17,10 @@ COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "tes
            "result"]
 HEADER = ("# Deliberate test bugs: every row is a one-line fault that scripts/mutants.py applies "
           "to a copy of rtl/ under build/mutants/, never to the product.")
+TOTAL = 30
+SEED = "serenje-mutants-1"
 
+# unit, folder, files and the test that runs each row
 UNITS = [
     ("lanes", "rtl/lanes/", r"sjp_.*\.v$", "lane_large"),
     ("seq", "rtl/seq/", r"sjp_.*\.v$", "seq_large"),
@@ -30,328 +31,131 @@ UNITS = [
     ("ctx", "rtl/ctx/", r"sjp_.*\.v$", "ctxmgr_large"),
     ("host", "rtl/host/", r"sjp_.*\.v$", None),
 ]
-
-# The host port and AXI master have no unit test, so the top-level testbench
-# runs the tests that exercise each of them.
+# the host port has no unit testbench, so its rows run a top-level test
 TOP_TESTS = {
     "rtl/host/sjp_host.v": "top_large_registers",
     "rtl/host/sjp_axi_master.v": "top_large_rsa_public_1024",
 }
 
-# A line is control logic when an identifier of its target or condition ends in
-# one of CONTROL_WORDS or SUFFIXES, once a stage suffix or "next" is dropped, or
-# when it counts its own target up or down. Every other line is datapath.
-CONTROL_WORDS = {
-    "state", "fsm", "valid", "ready", "busy", "done", "count", "counter", "cnt", "enable", "en",
-    "start", "go", "grant", "request", "abort", "last", "first", "full", "empty", "ptr",
-    "pointer", "pending", "phase", "step", "error", "irq", "held", "take", "free", "active",
-    "stall", "flush", "push", "pop", "wait", "event", "overflow", "seen", "owner", "beat",
-    "remaining", "issue", "fire", "accept", "fence", "clear", "stop",
-    "run", "hazard",
-}
+# A line is control logic when a name in its target or condition ends in one of
+# these words, once a stage suffix or "next" is dropped
+CONTROL_WORDS = ("state", "fsm", "valid", "ready", "busy", "done", "count", "counter", "cnt",
+                 "enable", "en", "start", "go", "grant", "request", "abort", "last", "first",
+                 "full", "empty", "ptr", "pointer", "pending", "phase", "step", "error", "irq",
+                 "held", "take", "free", "active", "stall", "flush", "push", "pop", "wait",
+                 "event", "overflow", "seen", "owner", "beat", "remaining", "issue", "fire",
+                 "accept", "fence", "clear", "stop", "run", "hazard")
 
-# handshake names such as awready or rvalid count as control too
-SUFFIXES = ("valid", "ready", "last", "state", "count", "busy", "done", "enable")
-
-TOTAL = 30
-MINIMUM = 2
-SEED = "serenje-mutants-1"
-
-# Eligible lines
-
-# Assignments, if and case conditions and case items with a statement are
-# eligible. Declarations, port lists, instance connections, for headers, system
-# tasks, parameter-only conditions and the reset branch of a clocked block are not.
-DECLARATION = re.compile(
-    r"^(input|output|inout|reg|integer|genvar|localparam|parameter|function|endfunction|task|"
-    r"endtask|module|endmodule|generate|endgenerate|begin|end\b(?!\s+else\s+if)|endcase|default\s*:\s*(begin)?$|"
-    r"always|initial|for\s*\(|`|\.|\)|#|sjp_\w+\s*(#|\w)|else\s*(begin)?$)")
+# Faults in the order they are tried: (name, pattern, replacement). The pattern is
+# searched in the line's right-hand side or condition.
+OPERATORS = [
+    ("swap_eq_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("swap_eq_ne", r"!=(?!=)", "=="),
+    ("swap_and_or", r"&&", "||"),
+    ("swap_and_or", r"\|\|", "&&"),
+    ("swap_add_sub", r"(?<=[\w)\]}'])\s*\+(?![+:])", " -"),
+    ("swap_add_sub", r"(?<=[\w)\]}'])\s*-(?![-:>])", " +"),
+    ("swap_lt_le", r"(?<![<>=!])<(?![<>=])", "<="),
+    ("flip_bit", r"1'b0", "1'b1"),
+    ("flip_bit", r"1'b1", "1'b0"),
+    ("drop_not", r"!(?!=)", ""),
+    ("off_by_one", r"\b(\d+)'d(\d+)\b",
+     lambda m: f"{m.group(1)}'d{int(m.group(2)) + (1 if int(m.group(2)) + 1 < 2 ** int(m.group(1)) else -1)}"),
+]
 
 
-def strip_comments(lines):
-    code = []
-    in_block = False
-    for text in lines:
-        out = ""
-        i = 0
-        while i < len(text):
-            if in_block:
-                end = text.find("*/", i)
-                if end < 0:
-                    i = len(text)
-                else:
-                    out += " " * (end + 2 - i)
-                    i = end + 2
-                    in_block = False
-            elif text.startswith("//", i):
-                break
-            elif text.startswith("/*", i):
-                in_block = True
-            else:
-                out += text[i]
-                i += 1
-        code.append(out.rstrip())
-    return code
+def code_of(text):
+    return re.sub(r"//.*", "", text).rstrip()
 
 
-def depth_change(text):
-    return sum(text.count(c) for c in "([{") - sum(text.count(c) for c in ")]}")
-
-
-def matching_paren(text, start):
-    depth = 0
-    for i in range(start, len(text)):
-        if text[i] == "(":
-            depth += 1
-        elif text[i] == ")":
-            depth -= 1
-            if depth == 0:
-                return i
-    return -1
-
-
-def split_line(code):
-    """Returns (prefix, condition span, assignment target, assignment operator span)."""
+def parts(code):
+    """Returns (kind, target, start of the part a fault may touch) of a statement, or None.
+    The kind is "if" for an if condition and "assign" for an assignment."""
     s = code.strip()
-    indent = len(code) - len(code.lstrip())
-    cond = None
-    rest = 0
-    m = re.match(r"(end\s+)?(else\s+)?if\s*\(", s)
+    m = re.match(r"(end\s+)?(else\s+)?if\s*\((.*)\)\s*(begin)?$", s)
     if m:
-        open_at = s.index("(", m.start())
-        close_at = matching_paren(s, open_at)
-        if close_at < 0:
-            return "if", (indent + open_at + 1, len(code)), None, None
-        cond = (indent + open_at + 1, indent + close_at)
-        rest = close_at + 1
-        kind = "if"
-    elif re.match(r"case[zx]?\s*\(", s):
-        open_at = s.index("(")
-        close_at = matching_paren(s, open_at)
-        return "case", (indent + open_at + 1, indent + max(close_at, open_at + 1)), None, None
-    else:
-        m = re.match(r"(else\s+)", s)
-        if m:
-            rest = m.end()
-        kind = "statement"
-    tail = s[rest:]
-    target = None
-    op_span = None
-    head = re.match(r"\s*(assign\s+|wire\s+(signed\s+)?(\[[^\]]*\]\s*)?)?", tail)
-    body_at = rest + head.end()
-    body = s[body_at:]
-    label = re.match(r"([A-Za-z0-9_'{}, ]+?)\s*:(?!:)\s*", body)
-    if kind == "statement" and label and "?" not in body[:label.end()] and not body.startswith(
-            ("assign", "wire")):
-        body_at += label.end()
-        body = s[body_at:]
-        kind = "item"
-    m = re.match(r"([A-Za-z_][\w.]*(\s*\[[^\]]*\])*|\{[^}]*\})\s*", body)
-    if m:
-        after = body[m.end():]
-        am = re.match(r"(<=|=)(?!=)", after)
-        if am:
-            target = m.group(1)
-            op_span = (indent + body_at + m.end(), indent + body_at + m.end() + len(am.group(1)))
-            if kind == "statement" and head.group(1):
-                kind = "assign"
-    return kind, cond, target, op_span
+        return "if", "", code.index("(") + 1
+    m = re.match(r"(else\s+|[\w']+(\s*,\s*[\w']+)*\s*:\s*)?(assign\s+|wire\s+(\[[^\]]*\]\s*)?)?"
+                 r"([A-Za-z_][\w.]*(\s*\[[^\]]*\])*)\s*(<=|=)(?!=)(.+);$", s)
+    if not m or s.startswith(("reg", "localparam", "parameter", "integer", "input", "output")):
+        return None
+    target = code.index(m.group(5), len(code) - len(s) + m.start(5))
+    return "assign", m.group(5), code.index(m.group(7), target + len(m.group(5))) + len(m.group(7))
 
 
-def is_control(name):
-    parts = name.lower().split("_")
-    while len(parts) > 1 and re.match(r"(s\d+|h\d+|next|now|raw|q|d)$", parts[-1]):
-        parts.pop()
-    return parts[-1] in CONTROL_WORDS or parts[-1].endswith(SUFFIXES)
-
-
-def eligible_lines(path):
-    with open(os.path.join(ROOT, path)) as handle:
-        lines = handle.read().split("\n")
-    code = strip_comments(lines)
-    result = []
-    in_module = False
-    in_ports = False
-    depth = 0
-    open_statement = False
-    reset_indent = None
-    for number, text in enumerate(code, 1):
-        s = text.strip()
-        indent = len(text) - len(text.lstrip())
-        starts_nested = depth > 0 or open_statement
-        depth += depth_change(text)
-        if not s:
-            continue
-        if s.startswith("module"):
-            in_module = True
-            in_ports = True
-        if in_ports:
-            if s.endswith(");"):
-                in_ports = False
-            depth = 0
-            continue
-        if not in_module:
-            continue
-        if reset_indent is not None:
-            if indent == reset_indent and s.startswith("end"):
-                reset_indent = None
-            continue
-        if re.match(r"if\s*\(\s*!\s*rst_n\s*\)", s):
-            if s.endswith("begin"):
-                reset_indent = indent
-            continue
-        if starts_nested:
-            open_statement = open_statement and ";" not in s
-            continue
-        if DECLARATION.match(s) or "$" in s:
-            continue
-        kind, cond, target, op_span = split_line(text)
-        if kind in ("if", "case"):
-            if cond is None or re.search(r"begin\s*:", s):
-                continue
-            condition = text[cond[0]:cond[1]]
-            if not re.search(r"\b[a-z]\w*", re.sub(r"\d+'[bdhBDH]\w+", "", condition)):
-                continue
-        elif target is None:
-            continue
-        if s.startswith("wire") and op_span is None:
-            continue
-        if op_span is not None and ";" not in text[op_span[1]:]:
-            open_statement = True
-        names = []
-        if cond is not None:
-            names += re.findall(r"[A-Za-z_]\w*", text[cond[0]:cond[1]])
-        if target is not None:
-            names += re.findall(r"[A-Za-z_]\w*", re.sub(r"\[[^\]]*\]", "", target))
-        if target is not None and "unused" in target:
-            continue
-        control = any(is_control(name) for name in names)
-        if target is not None and re.match(
-                r"\s*" + re.escape(target) + r"\s*[+-]\s*(\d+'[dbh])?\d+\s*;", text[op_span[1]:]):
-            control = True
-        result.append((number, lines[number - 1], text, "control" if control else "datapath"))
-    return result
-
-
-# Operators, in the order they are tried
-
-def protected_mask(code, cond, op_span):
-    """Masks the parts of a line no operator may touch: the assignment target and
-    operator, case labels, index and width expressions and replication counts."""
-    mask = list(code)
-    if op_span is not None:
-        start = len(code) - len(code.lstrip())
-        if cond is not None:
-            start = cond[1] + 1
-        for i in range(start, op_span[1]):
-            mask[i] = " "
-    depth = 0
-    for i, c in enumerate(code):
-        if c == "[":
-            depth += 1
-        if depth > 0:
-            mask[i] = " "
-        if c == "]":
-            depth -= 1
-    for m in re.finditer(r"(?=\{([^{}]*)\{)", code):
-        for i in range(m.start(1), m.end(1)):
-            mask[i] = " "
-    for m in re.finditer(r"\d+'[sS]?[bdhBDH]", code):
-        for i in range(m.start(), m.end()):
-            mask[i] = "#"
-    return "".join(mask)
-
-
-def find_operator(masked, code, kind, cond, op_span):
-    """Returns (name, start, end, replacement) for the first applicable operator."""
-    rhs_start = op_span[1] if op_span else 0
-    candidates = []
-
-    m = re.search(r"(?<![=!<>])(==|!=)(?!=)", masked)
-    if m:
-        candidates.append(("swap_eq_ne", m.start(), m.end(), "!=" if m.group() == "==" else "=="))
-    else:
-        candidates.append(None)
-
-    m = re.search(r"&&|\|\|", masked)
-    candidates.append(("swap_and_or", m.start(), m.end(), "||" if m and m.group() == "&&" else "&&")
-                      if m else None)
-
-    m = re.search(r"(?<=[\w)\]}'])(\s*)([+-])(?![+\-:=])", masked)
-    candidates.append(("swap_add_sub", m.start(2), m.end(2), "-" if m and m.group(2) == "+" else "+")
-                      if m else None)
-
-    m = None
-    for hit in re.finditer(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])", masked):
-        if hit.start() >= rhs_start or (cond and cond[0] <= hit.start() < cond[1]):
-            m = hit
-            break
-    swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}
-    candidates.append(("swap_lt_le", m.start(), m.end(), swap[m.group()]) if m else None)
-
-    m = re.search(r"1'b[01]", code[:len(masked)])
-    if m and masked[m.start()] == "#":
-        candidates.append(("flip_bit", m.start(), m.end(), "1'b0" if m.group() == "1'b1" else "1'b1"))
-    else:
-        candidates.append(None)
-
-    m = re.search(r"!(?!=)", masked)
-    candidates.append(("drop_not", m.start(), m.end(), "") if m else None)
-
-    if kind == "if" and cond is not None and cond[1] < len(code) and code[cond[1]] == ")":
-        candidates.append(("invert_if", cond[0], cond[1], "!(" + code[cond[0]:cond[1]] + ")"))
-    else:
-        candidates.append(None)
-
-    found = None
-    for m in re.finditer(r"(\d+)'[dD](\d+)|(?<![\w'$.])(\d+)(?![\w'])", code):
-        if m.group(1):
-            if masked[m.start()] != "#" or masked[m.start(2):m.end(2)].strip() == "":
-                continue
-            value = int(m.group(2))
-            width = int(m.group(1))
-            new = value + 1 if value + 1 < (1 << width) else value - 1
-            found = ("off_by_one", m.start(2), m.end(2), str(new))
-        else:
-            if masked[m.start():m.end()].strip() != m.group():
-                continue
-            found = ("off_by_one", m.start(3), m.end(3), str(int(m.group(3)) + 1))
-        break
-    candidates.append(found)
-
-    m = re.search(r"(?<![&|~])([&|])(?![&|])", masked)
-    candidates.append(("swap_bit_and_or", m.start(1), m.end(1), "|" if m and m.group(1) == "&" else "&")
-                      if m else None)
-
-    m = re.search(r"~(?![&|^])", masked)
-    candidates.append(("drop_invert", m.start(), m.end(), "") if m else None)
-
-    m = re.search(r"(?<!~)\^", masked)
-    candidates.append(("xor_to_or", m.start(), m.end(), "|") if m else None)
-
-    if op_span is not None and code.rstrip().endswith(";"):
-        end = code.rstrip().rfind(";")
-        rhs = code[op_span[1]:end].strip()
-        if rhs:
-            at = code.index(rhs, op_span[1])
-            candidates.append(("invert_rhs", at, at + len(rhs), "~(" + rhs + ")"))
-
-    for candidate in candidates:
-        if candidate:
-            return candidate
-    return None
+def is_control(names):
+    for name in names:
+        words = name.lower().split("_")
+        while len(words) > 1 and re.match(r"(s\d+|h\d+|g\d+|next|q|d)$", words[-1]):
+            words.pop()
+        if words[-1] in CONTROL_WORDS or words[-1].endswith(CONTROL_WORDS[:8]):
+            return True
+    return False
 
 
 def mutate(original):
     """Returns (operator, new line) for a source line, or None."""
-    code = strip_comments([original])[0]
-    kind, cond, target, op_span = split_line(code)
-    masked = protected_mask(code, cond, op_span)
-    found = find_operator(masked, code, kind, cond, op_span)
+    code = code_of(original)
+    found = parts(code)
     if not found:
         return None
-    name, start, end, replacement = found
-    return name, original[:start] + replacement + original[end:]
+    kind, _target, start = found
+    # index and width expressions and sized constants other than 1'b0/1 stay as they are
+    body = re.sub(r"\[[^\]]*\]", lambda m: " " * len(m.group()), code[start:])
+    for name, pattern, replacement in OPERATORS:
+        m = re.search(pattern, body)
+        if m:
+            at = start + m.start()
+            text = replacement(m) if callable(replacement) else replacement
+            return name, original[:at] + text + original[start + m.end():]
+    if kind == "if":
+        end = code.rindex(")")
+        return "invert_if", original[:start] + "!(" + code[start:end] + ")" + original[end:]
+    end = code.rindex(";")
+    rhs = code[start:end].strip()
+    at = code.index(rhs, start)
+    return "invert_rhs", original[:at] + "~(" + rhs + ")" + original[at + len(rhs):]
+
+
+def eligible_lines(path):
+    """Lines of one file that a fault may go on: one-line assignments and if conditions
+    inside a module body, outside reset branches, with their class."""
+    with open(os.path.join(ROOT, path)) as handle:
+        lines = handle.read().split("\n")
+    result = []
+    in_body = False
+    reset_indent = None
+    in_comment = False
+    for number, text in enumerate(lines, 1):
+        code = code_of(text)
+        s = code.strip()
+        if in_comment or s.startswith("/*"):
+            in_comment = "*/" not in s
+            continue
+        if re.match(r"module\b", s):
+            in_body = False
+        if not in_body:
+            in_body = s.endswith(");") and not s.startswith(".")
+            continue
+        indent = len(code) - len(code.lstrip())
+        if reset_indent is not None:
+            if indent <= reset_indent and s.startswith("end"):
+                reset_indent = None
+            continue
+        if re.match(r"if\s*\(\s*!\s*rst_n\s*\)", s):
+            reset_indent = indent if s.endswith("begin") else None
+            continue
+        found = parts(code)
+        if not found or "$" in s:
+            continue
+        kind, target, start = found
+        names = re.findall(r"[A-Za-z_]\w*", target + " " + (code[start:] if kind == "if" else ""))
+        if kind == "if" and not re.search(r"\b[a-z]\w*", code[start:]):
+            continue
+        if re.match(r"\s*" + re.escape(target) + r"\s*[+-]", code[start:]) and target:
+            names.append("count")
+        result.append((number, text, "control" if is_control(names) else "datapath"))
+    return result
 
 
 # Table
@@ -381,88 +185,50 @@ def write_rows(rows, append, path=TABLE):
             handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
 
 
-def random_source(path, seed):
-    with open(path, "wb") as handle:
-        for block in range(4096):
-            handle.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
-
-
-def shuffle(items, source):
-    result = subprocess.run(["shuf", "--random-source=" + source], input="\n".join(items) + "\n",
-                            capture_output=True, text=True, check=True)
-    return [line for line in result.stdout.split("\n") if line]
-
-
-def shares(sizes, total, minimum):
-    share = {unit: minimum for unit in sizes}
-    left = total - minimum * len(sizes)
-    whole = sum(sizes.values())
-    exact = {unit: left * size / whole for unit, size in sizes.items()}
-    for unit in sizes:
-        share[unit] += int(exact[unit])
-    order = sorted(sizes, key=lambda unit: (-(exact[unit] - int(exact[unit])), unit))
-    for unit in order[:total - sum(share.values())]:
-        share[unit] += 1
-    return share
-
-
-# shuf takes each unit's share from a fixed random source, so that a draw can be
-# repeated. A line already in the table is never drawn again.
 def draw(args):
+    """Appends args.count rows. shuf orders every eligible line of the units that is not in
+    the table yet, from a random source fixed by SEED and the table's size, and the rows
+    are taken in that order with half of them in control logic."""
     existing = read_table(args.table)
     taken = {(row["file"], row["old"].strip()) for row in existing}
-    next_id = 1 + max([int(row["id"]) for row in existing] or [0])
-    source = os.path.join(tempfile.mkdtemp(), "random_source.bin")
-    random_source(source, SEED)
-
-    units = [entry for entry in UNITS if not args.unit or entry[0] == args.unit]
-    pools = {}
-    for unit, folder, pattern, _test in units:
-        pool = {"control": [], "datapath": []}
+    pool = {"control": [], "datapath": []}
+    for unit, folder, pattern, test in UNITS:
+        if args.unit and unit != args.unit:
+            continue
         for name in sorted(os.listdir(os.path.join(ROOT, folder))):
             if not re.match(pattern, name):
                 continue
             path = folder + name
-            for number, original, _code, kind in eligible_lines(path):
-                if (path, original.strip()) in taken or mutate(original) is None:
-                    continue
-                pool[kind].append(f"{path}:{number}")
-        pools[unit] = pool
-    sizes = {unit: len(p["control"]) + len(p["datapath"]) for unit, p in pools.items()}
-    share = shares(sizes, args.count, min(MINIMUM, args.count // len(sizes)))
+            for number, text, kind in eligible_lines(path):
+                if (path, text.strip()) not in taken and mutate(text):
+                    pool[kind].append(f"{unit}\t{path}\t{number}\t{test or TOP_TESTS[path]}")
+    source = subprocess.run(f"yes '{SEED} {len(existing)}' | head -c 1000000", shell=True,
+                            capture_output=True).stdout
+    random_file = os.path.join(ROOT, "build", "mutants", "random_source")
+    os.makedirs(os.path.dirname(random_file), exist_ok=True)
+    with open(random_file, "wb") as handle:
+        handle.write(source)
 
-    # split each share in half, odd shares alternating so the totals match
+    control = (args.count + 1) // 2
     rows = []
-    spare_to_control = True
-    for unit, folder, pattern, test in units:
-        count = share[unit]
-        control = count // 2
-        if count % 2:
-            control += 1 if spare_to_control else 0
-            spare_to_control = not spare_to_control
-        want = {"control": control, "datapath": count - control}
-        if args.kind:
-            want = {args.kind: count, "datapath" if args.kind == "control" else "control": 0}
-        for kind in ("control", "datapath"):
-            other = "datapath" if kind == "control" else "control"
-            if want[kind] > len(pools[unit][kind]):
-                want[other] += want[kind] - len(pools[unit][kind])
-                want[kind] = len(pools[unit][kind])
-        for kind in ("control", "datapath"):
-            for item in shuffle(pools[unit][kind], source)[:want[kind]]:
-                path, number = item.rsplit(":", 1)
-                with open(os.path.join(ROOT, path)) as handle:
-                    original = handle.read().split("\n")[int(number) - 1]
-                operator, new = mutate(original)
-                rows.append({
-                    "id": str(next_id), "unit": unit, "class": kind, "file": path, "line": number,
-                    "operator": operator, "old": original.strip(), "new": new.strip(),
-                    "test": test or TOP_TESTS[path], "waiver": "", "result": ""})
-                next_id += 1
+    next_id = 1 + max([int(row["id"]) for row in existing] or [0])
+    for kind, count in (("control", control), ("datapath", args.count - control)):
+        shuffled = subprocess.run(["shuf", "-n", str(count), f"--random-source={random_file}"],
+                                  input="\n".join(pool[kind]) + "\n", capture_output=True,
+                                  text=True, check=True).stdout.split("\n")
+        for item in filter(None, shuffled):
+            unit, path, number, test = item.split("\t")
+            with open(os.path.join(ROOT, path)) as handle:
+                original = handle.read().split("\n")[int(number) - 1]
+            operator, new = mutate(original)
+            rows.append({"id": str(next_id), "unit": unit, "class": kind, "file": path,
+                         "line": number, "operator": operator, "old": original.strip(),
+                         "new": new.strip(), "test": test, "waiver": "", "result": ""})
+            next_id += 1
     write_rows(rows, append=bool(existing), path=args.table)
-    for unit in sizes:
-        print(f"{unit}: {sizes[unit]} eligible lines, {share[unit]} drawn")
-    print(f"{len(rows)} rows added to {os.path.relpath(args.table, ROOT)}")
+    print(f"{len(pool['control'])} control and {len(pool['datapath'])} datapath lines "
+          f"eligible, {len(rows)} rows added to {os.path.relpath(args.table, ROOT)}")
+    return 0
 
 
 # Run
@@ -919,9 +685,7 @@ def main():
     p = sub.add_parser("draw", parents=[table], help="append newly drawn rows to the table")
     p.add_argument("--count", type=int, default=TOTAL)
     p.add_argument("--unit", choices=[entry[0] for entry in UNITS],
-                   help="draw only from this unit, to replace a row whose line is gone")
-    p.add_argument("--class", dest="kind", choices=["control", "datapath"],
-                   help="and only lines of this class")
+                   help="draw only from this unit")
     p = sub.add_parser("run", parents=[table], help="apply every row to a copy and run its test")
     p.add_argument("--build", default=os.path.join(ROOT, "build"),
                    help="build folder of make test, whose models are reused")
@@ -940,7 +704,7 @@ def main():
         return run(args)
     if args.command == "locate":
         return relocate(args)
-    for number, original, _code, kind in eligible_lines(args.file):
+    for number, original, kind in eligible_lines(args.file):
         found = mutate(original)
         print(f"{number:5} {kind:8} {found[0] if found else '-':16} {original.strip()}")
         if found:

@@ -146,6 +146,18 @@ tests with no known failure, in about 31 minutes on 8 cores. The bound checkers 
   killed them in `make mutants` (`top_large_rsa_public_1024` and
   `top_large_registers`).
 
+  `scripts/mutants.py` draws rows with shuf from a random source fixed by
+  its seed and the table's size, over the eligible lines of every unit
+  that are not in the table yet, half of them in control logic, and
+  picks each fault from its fixed list of operators. A row whose line has
+  gone leaves the table and is replaced by a new draw (`python3
+  scripts/mutants.py draw --count N`, then, after `make test`, `python3
+  scripts/mutants.py run --jobs 2 --record`, which writes the results
+  into the table). A row whose text
+  moved, within its file or to exactly one other file, is found there
+  when it runs, and `python3 scripts/mutants.py locate --relocate`
+  writes its new place into the table.
+
 ## Measured results
 
 Figures are clock cycles, printed by the tests on lines starting with
