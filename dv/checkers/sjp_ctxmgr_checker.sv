@@ -308,12 +308,6 @@ module sjp_ctxmgr_checker (
       load_valid |-> load_bank == {load_ctx, shadow[load_ctx]} && !slot_pinned[load_bank])
   else $error("load into bank %0d, not the free shadow slot", load_bank);
 
-  // one product grant at a time, and only to a waiting context
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(prod_ready))
-  else $error("two product grants in one cycle");
-  assert property (@(posedge clk) disable iff (!rst_n) (prod_ready & ~prod_valid) == '0)
-  else $error("product granted without a request");
-
   // a running load owns its slot
   assert property (@(posedge clk) disable iff (!rst_n) load_busy |-> state_of(
       load_bank
@@ -321,89 +315,6 @@ module sjp_ctxmgr_checker (
       load_bank
   ) == BANK_ZEROIZING)
   else $error("load slot %0d left LOADING early", load_bank);
-
-  // Product dones go back only to a context holding a grant
-  int prod_owed[CONTEXTS];
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < CONTEXTS; c++) prod_owed[c] <= 0;
-    end else begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        assert (!prod_done[c] || prod_owed[c] > 0)
-        else $error("product done for context %0d with no grant out", c);
-        assert (prod_owed[c] <= JOB_SLOTS)
-        else $error("context %0d holds more than %0d products", c, JOB_SLOTS);
-        prod_owed[c] <= prod_owed[c] + int'(prod_valid[c] && prod_ready[c]) - int'(prod_done[c]);
-      end
-    end
-  end
-
-  // Each context's products reach the sequencer in the order of their
-  // grants, one offer at a time. A slot starts to offer the cycle after its
-  // grant, so a new offer belongs to the grant of the cycle before.
-  int granted[CONTEXTS];
-  int accepted[CONTEXTS];
-  int offer_ctx[JOB_SLOTS];
-  int offer_number[JOB_SLOTS];
-  int grant_ctx_q;
-  int grant_number_q;
-  logic [JOB_SLOTS-1:0] offer_held_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < CONTEXTS; c++) begin
-        granted[c]  <= 0;
-        accepted[c] <= 0;
-      end
-      for (int s = 0; s < JOB_SLOTS; s++) begin
-        offer_ctx[s] <= 0;
-        offer_number[s] <= 0;
-      end
-      grant_ctx_q <= -1;
-      grant_number_q <= 0;
-      offer_held_q <= '0;
-    end else begin
-      int ctx_now[JOB_SLOTS];
-      int number_now[JOB_SLOTS];
-      int taken[CONTEXTS];
-      for (int c = 0; c < CONTEXTS; c++) taken[c] = accepted[c];
-      for (int s = 0; s < JOB_SLOTS; s++) begin
-        ctx_now[s] = offer_ctx[s];
-        number_now[s] = offer_number[s];
-        if (job_prg_valid[s] && !offer_held_q[s]) begin
-          assert (grant_ctx_q >= 0)
-          else $error("job slot %0d offers a product without a grant", s);
-          ctx_now[s] = grant_ctx_q;
-          number_now[s] = grant_number_q;
-        end
-        offer_ctx[s] <= ctx_now[s];
-        offer_number[s] <= number_now[s];
-      end
-      for (int s = 0; s < JOB_SLOTS; s++) begin
-        for (int t = s + 1; t < JOB_SLOTS; t++) begin
-          assert (!(job_prg_valid[s] && job_prg_valid[t] && ctx_now[s] == ctx_now[t]))
-          else $error("context %0d offers two products at once", ctx_now[s]);
-        end
-        if (job_prg_valid[s] && job_prg_ready[s]) begin
-          assert (number_now[s] == taken[ctx_now[s]])
-          else
-            $error(
-                "context %0d product %0d accepted out of program order", ctx_now[s], number_now[s]
-            );
-          taken[ctx_now[s]]++;
-        end
-      end
-      for (int c = 0; c < CONTEXTS; c++) accepted[c] <= taken[c];
-      offer_held_q <= job_prg_valid & ~job_prg_ready;
-      grant_ctx_q  <= -1;
-      for (int c = 0; c < CONTEXTS; c++) begin
-        if (prod_valid[c] && prod_ready[c]) begin
-          grant_ctx_q <= c;
-          grant_number_q <= granted[c];
-          granted[c] <= granted[c] + 1;
-        end
-      end
-    end
-  end
 
   // Completions per context in push order, none lost or duplicated
   logic [7:0] order[CONTEXTS][$];

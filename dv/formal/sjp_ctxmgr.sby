@@ -1,4 +1,4 @@
-# Context manager at CONTEXTS=2, LANES=8, MAX_BITS=2048
+# Context manager at CONTEXTS=2, LANES=8, MAX_BITS=2048, and its lane arbiter alone (task arb)
 [tasks]
 banks
 states
@@ -36,8 +36,9 @@ banks: read_slang -D FORMAL_BANKS -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048
 states: read_slang -D FORMAL_STATES -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
 order: read_slang -D FORMAL_ORDER -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
 progress: read_slang -D FORMAL_PROGRESS -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
-arb: read_slang -D FORMAL_ARB -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
-prep -top sjp_ctxmgr_formal
+arb: read_slang -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctx_lane_arb_formal sjp_ctx_lane_arb_formal.sv sjp_ctx_lane_arb.v
+~arb: prep -top sjp_ctxmgr_formal
+arb: prep -top sjp_ctx_lane_arb_formal
 # Out-of-range padding of variable part-selects becomes a free value, because
 # the AIGER backend takes no x bits.
 flatten
@@ -48,6 +49,7 @@ setundef -anyseq
 
 [files]
 dv/formal/sjp_ctxmgr_formal.sv
+dv/formal/sjp_ctx_lane_arb_formal.sv
 rtl/ctx/sjp_ctxmgr.v
 rtl/ctx/sjp_ctx_queue.v
 rtl/ctx/sjp_ctx_lane_arb.v

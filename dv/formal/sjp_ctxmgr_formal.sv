@@ -238,7 +238,6 @@ module sjp_ctxmgr_formal (
   wire zero_take = zero_valid && zero_ready;
   wire [CONTEXTS-1:0] job_take = job_valid & job_ready;
   wire [JOB_SLOTS-1:0] seq_take = job_prg_valid & job_prg_ready;
-  wire [CONTEXTS-1:0] prod_take = prod_valid & prod_ready;
 
   function automatic [2:0] slot_of(input [8*CONTEXTS-1:0] state, input [BANK_W-1:0] bank);
     slot_of = state[bank[BANK_W-1:1]*8+bank[0]*4+:3];
@@ -258,7 +257,6 @@ module sjp_ctxmgr_formal (
   reg [JOB_SLOTS-1:0] seq_busy;
   reg [JOB_SLOTS*AGE_W-1:0] seq_age;
   reg [JOB_SLOTS*AGE_W-1:0] seq_wait;
-  reg [JOB_SLOTS*CTX_W-1:0] seq_owner;
   reg [CONTEXTS-1:0] prod_valid_q;
   reg [CONTEXTS*PRG_W-1:0] prod_desc_q;
   reg [CONTEXTS-1:0] prod_ready_q;
@@ -279,8 +277,6 @@ module sjp_ctxmgr_formal (
   reg zero_valid_q;
   reg zero_ready_q;
   reg [BANK_W-1:0] zero_bank_q;
-  reg [JOB_SLOTS-1:0] job_prg_valid_q;
-  reg [JOB_SLOTS-1:0] job_prg_ready_q;
 
   // Pins seen at the job port: set when job_valid rises, cleared by job_done
   localparam KEY_W = WORDS_W + CLASS_W + 7 + 64 + 1;
@@ -288,22 +284,6 @@ module sjp_ctxmgr_formal (
   reg [BANK_W*CONTEXTS-1:0] pin_bank;
   reg [KEY_W*CONTEXTS-1:0] pin_key;
   wire [CONTEXTS-1:0] job_rise = job_valid & ~job_valid_q;
-
-  // Products granted to each context and not yet delivered. The counts are
-  // one bit wider than JOB_SLOTS needs, so that an excess shows.
-  localparam OWED_W = $clog2(JOB_SLOTS + 1) + 1;
-  reg [OWED_W*CONTEXTS-1:0] prod_owed;
-  reg [OWED_W*CONTEXTS-1:0] prod_finished;
-  reg [OWED_W-1:0] finish_count[0:CONTEXTS-1];
-
-  // Grant and acceptance numbers of each context's products, modulo 4,
-  // which is enough because at most JOB_SLOTS of them are between the two.
-  localparam ORDER_W = 2;
-  reg [ORDER_W*CONTEXTS-1:0] grant_number;
-  reg [ORDER_W*CONTEXTS-1:0] accept_number;
-  reg [JOB_SLOTS*ORDER_W-1:0] offer_number;
-  reg [ORDER_W-1:0] grant_number_q;
-  reg grant_q;
 
   // Watched command
   reg watch_on;
@@ -314,35 +294,6 @@ module sjp_ctxmgr_formal (
 
   integer c;
   integer s;
-
-  // Per-context counts of this cycle: products finished by the sequencer and
-  // products it accepts, and the number carried by each slot's offer
-  reg [OWED_W-1:0] accept_count[0:CONTEXTS-1];
-  reg [JOB_SLOTS*ORDER_W-1:0] offer_number_now;
-  reg [JOB_SLOTS-1:0] offer_new;
-  integer count_c;
-  integer count_s;
-  always @(*) begin
-    for (count_c = 0; count_c < CONTEXTS; count_c = count_c + 1) begin
-      finish_count[count_c] = {OWED_W{1'b0}};
-      accept_count[count_c] = {OWED_W{1'b0}};
-      for (count_s = 0; count_s < JOB_SLOTS; count_s = count_s + 1) begin
-        if (job_prg_done[count_s] && seq_busy[count_s] &&
-            seq_owner[count_s*CTX_W+:CTX_W] == count_c[CTX_W-1:0]) begin
-          finish_count[count_c] = finish_count[count_c] + 1'b1;
-        end
-        if (seq_take[count_s] && job_prg_desc[count_s*PRG_W+:CTX_W] == count_c[CTX_W-1:0]) begin
-          accept_count[count_c] = accept_count[count_c] + 1'b1;
-        end
-      end
-    end
-    for (count_s = 0; count_s < JOB_SLOTS; count_s = count_s + 1) begin
-      offer_new[count_s] = job_prg_valid[count_s] &&
-          !(past_valid && job_prg_valid_q[count_s] && !job_prg_ready_q[count_s]);
-      offer_number_now[count_s*ORDER_W+:ORDER_W] = offer_new[count_s] ? grant_number_q :
-          offer_number[count_s*ORDER_W+:ORDER_W];
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,7 +312,6 @@ module sjp_ctxmgr_formal (
       seq_busy <= {JOB_SLOTS{1'b0}};
       seq_age <= {JOB_SLOTS * AGE_W{1'b0}};
       seq_wait <= {JOB_SLOTS * AGE_W{1'b0}};
-      seq_owner <= {JOB_SLOTS * CTX_W{1'b0}};
       prod_valid_q <= {CONTEXTS{1'b0}};
       prod_desc_q <= {CONTEXTS * PRG_W{1'b0}};
       prod_ready_q <= {CONTEXTS{1'b0}};
@@ -380,18 +330,9 @@ module sjp_ctxmgr_formal (
       zero_valid_q <= 1'b0;
       zero_ready_q <= 1'b0;
       zero_bank_q <= {BANK_W{1'b0}};
-      job_prg_valid_q <= {JOB_SLOTS{1'b0}};
-      job_prg_ready_q <= {JOB_SLOTS{1'b0}};
       pin_valid <= {CONTEXTS{1'b0}};
       pin_bank <= {BANK_W * CONTEXTS{1'b0}};
       pin_key <= {KEY_W * CONTEXTS{1'b0}};
-      prod_owed <= {OWED_W * CONTEXTS{1'b0}};
-      prod_finished <= {OWED_W * CONTEXTS{1'b0}};
-      grant_number <= {ORDER_W * CONTEXTS{1'b0}};
-      accept_number <= {ORDER_W * CONTEXTS{1'b0}};
-      offer_number <= {JOB_SLOTS * ORDER_W{1'b0}};
-      grant_number_q <= {ORDER_W{1'b0}};
-      grant_q <= 1'b0;
       watch_on <= 1'b0;
       watch_used <= 1'b0;
       watch_ctx <= {CTX_W{1'b0}};
@@ -440,37 +381,12 @@ module sjp_ctxmgr_formal (
       for (s = 0; s < JOB_SLOTS; s = s + 1) begin
         if (seq_take[s]) begin
           seq_busy[s] <= 1'b1;
-          seq_owner[s*CTX_W+:CTX_W] <= job_prg_desc[s*PRG_W+:CTX_W];
         end else if (job_prg_done[s]) begin
           seq_busy[s] <= 1'b0;
         end
         seq_age[s*AGE_W+:AGE_W] <= seq_busy[s] ? seq_age[s*AGE_W+:AGE_W] + 1'b1 : {AGE_W{1'b0}};
         seq_wait[s*AGE_W+:AGE_W] <= (job_prg_valid[s] && !job_prg_ready[s]) ?
             seq_wait[s*AGE_W+:AGE_W] + 1'b1 : {AGE_W{1'b0}};
-      end
-
-      // products owed to each context and finished by the sequencer
-      for (c = 0; c < CONTEXTS; c = c + 1) begin
-        prod_owed[c*OWED_W+:OWED_W] <= prod_owed[c*OWED_W+:OWED_W] + prod_take[c] - prod_done[c];
-        prod_finished[c*OWED_W+:OWED_W] <= prod_finished[c*OWED_W+:OWED_W] + finish_count[c] -
-            prod_done[c];
-        if (prod_take[c]) begin
-          grant_number[c*ORDER_W+:ORDER_W] <= grant_number[c*ORDER_W+:ORDER_W] + 1'b1;
-        end
-      end
-
-      // a slot's new offer carries the number of the grant one cycle before
-      grant_q <= |prod_take;
-      for (c = 0; c < CONTEXTS; c = c + 1) begin
-        if (prod_take[c]) grant_number_q <= grant_number[c*ORDER_W+:ORDER_W];
-      end
-      for (s = 0; s < JOB_SLOTS; s = s + 1) begin
-        if (job_prg_valid[s] && !(job_prg_valid_q[s] && !job_prg_ready_q[s])) begin
-          offer_number[s*ORDER_W+:ORDER_W] <= grant_number_q;
-        end
-      end
-      for (c = 0; c < CONTEXTS; c = c + 1) begin
-        accept_number[c*ORDER_W+:ORDER_W] <= accept_number[c*ORDER_W+:ORDER_W] + accept_count[c];
       end
 
       // pins
@@ -522,8 +438,6 @@ module sjp_ctxmgr_formal (
       zero_valid_q <= zero_valid;
       zero_ready_q <= zero_ready;
       zero_bank_q <= zero_bank;
-      job_prg_valid_q <= job_prg_valid;
-      job_prg_ready_q <= job_prg_ready;
     end
   end
 
@@ -735,49 +649,6 @@ module sjp_ctxmgr_formal (
   always @(*) begin
     if (rst_n && watch_on) begin
       assert (watch_age < PROGRESS_BOUND);
-    end
-  end
-`endif
-
-  // Lane arbiter: one grant at a time, every product done goes back to its
-  // own context exactly once, at most JOB_SLOTS products per context, and a
-  // context's products reach the sequencer one offer at a time in the order
-  // of their grants
-`ifdef FORMAL_ARB
-  reg [OWED_W:0] finish_sum;
-  integer t;
-  always @(*) begin
-    finish_sum = {OWED_W + 1{1'b0}};
-    if (rst_n) begin
-      assert ((prod_ready & (prod_ready - 1'b1)) == {CONTEXTS{1'b0}});
-      assert ((prod_ready & ~prod_valid) == {CONTEXTS{1'b0}});
-      for (c = 0; c < CONTEXTS; c = c + 1) begin
-        finish_sum = {1'b0, prod_finished[c*OWED_W+:OWED_W]} + {1'b0, finish_count[c]};
-        if (prod_done[c]) begin
-          assert (finish_sum != {OWED_W + 1{1'b0}});
-        end
-        assert (finish_sum <= {1'b0, prod_owed[c*OWED_W+:OWED_W]});
-        assert (prod_owed[c*OWED_W+:OWED_W] <= JOB_SLOTS);
-      end
-      for (s = 0; s < JOB_SLOTS; s = s + 1) begin
-        if (job_prg_valid[s]) begin
-          assert (prod_owed[job_prg_desc[s*PRG_W+:CTX_W]*OWED_W+:OWED_W] != {OWED_W{1'b0}});
-        end
-        if (past_valid && job_prg_valid_q[s] && !job_prg_ready_q[s]) begin
-          assert (job_prg_valid[s]);
-        end
-        if (offer_new[s]) begin
-          assert (grant_q);
-        end
-        if (seq_take[s]) begin
-          assert (offer_number_now[s*ORDER_W+:ORDER_W] ==
-                  accept_number[job_prg_desc[s*PRG_W+:CTX_W]*ORDER_W+:ORDER_W]);
-        end
-        for (t = s + 1; t < JOB_SLOTS; t = t + 1) begin
-          assert (!(job_prg_valid[s] && job_prg_valid[t] &&
-                    job_prg_desc[s*PRG_W+:CTX_W] == job_prg_desc[t*PRG_W+:CTX_W]));
-        end
-      end
     end
   end
 `endif

@@ -1,9 +1,11 @@
 // Product grant of the sequencer's job slots.
 // A free slot takes the next context with a ready product, round-robin after
-// the context granted last, so every busy context gets one product in turn
-// and a lone context can fill every slot. The slot then offers the product to
-// the sequencer and stays with its context until the product is done, and the
-// done pulse goes back to that context with the program's fail bit.
+// the context picked last, so every busy context gets one product in turn
+// and a lone context can fill every slot. We pick from registers a cycle
+// ahead, and in the next cycle the pick raises prod_ready and the slot's
+// offer together. The slot stays with its context until the product is
+// done, and the done pulse goes back to that context with the program's
+// fail bit. A slot can also be held empty for another user on request.
 module sjp_ctx_lane_arb (
     clk,
     rst_n,
@@ -16,7 +18,9 @@ module sjp_ctx_lane_arb (
     job_prg_desc,
     job_prg_ready,
     job_prg_done,
-    job_prg_fail
+    job_prg_fail,
+    job_hold_request,
+    job_hold_grant
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -31,7 +35,7 @@ module sjp_ctx_lane_arb (
   // products of the contexts
   input [CONTEXTS-1:0] prod_valid;
   input [CONTEXTS*PRG_W-1:0] prod_desc;
-  output reg [CONTEXTS-1:0] prod_ready;
+  output [CONTEXTS-1:0] prod_ready;
   output reg [CONTEXTS-1:0] prod_done;
   output reg [CONTEXTS-1:0] prod_fail;
 
@@ -42,18 +46,25 @@ module sjp_ctx_lane_arb (
   input [JOB_SLOTS-1:0] job_prg_done;
   input [JOB_SLOTS-1:0] job_prg_fail;
 
+  // job slots held empty
+  input [JOB_SLOTS-1:0] job_hold_request;
+  output reg [JOB_SLOTS-1:0] job_hold_grant;
+
   localparam SLOT_STATE_W = 2;
   localparam [SLOT_STATE_W-1:0] SLOT_IDLE = 2'd0;
   localparam [SLOT_STATE_W-1:0] SLOT_OFFER = 2'd1;
   localparam [SLOT_STATE_W-1:0] SLOT_BUSY = 2'd2;
   localparam SLOT_INDEX_W = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1;
+  localparam [CONTEXTS-1:0] CONTEXT_ONE = 1;
 
   reg [JOB_SLOTS*SLOT_STATE_W-1:0] slot_state;
-  reg [JOB_SLOTS*CTX_W-1:0] slot_owner;
+  reg [JOB_SLOTS*CONTEXTS-1:0] slot_owner;
   reg [JOB_SLOTS*PRG_W-1:0] slot_desc;
+  reg [JOB_SLOTS-1:0] slot_fresh;
   reg [JOB_SLOTS-1:0] slot_done_pending;
   reg [JOB_SLOTS-1:0] slot_fail_pending;
-  reg [CTX_W-1:0] last_grant;
+  reg [CONTEXTS-1:0] pick_ready;
+  reg [CONTEXTS-1:0] pick_after;
 
   // slot views
   reg [JOB_SLOTS-1:0] slot_idle;
@@ -69,59 +80,58 @@ module sjp_ctx_lane_arb (
     end
   end
 
-  // The sequencer orders programs by acceptance, so a context whose last
-  // product is still offered and not taken in this cycle gets no new grant.
-  // Its products therefore reach the sequencer in program order.
+  // Handshake of the last pick. A request holds until it is taken, but we
+  // still check it here and offer the slot only with it, so that a request
+  // withdrawn after the pick can never run a stale descriptor.
+  assign prod_ready = pick_ready & prod_valid;
+  wire pick_taken = |prod_ready;
+  assign job_prg_valid = slot_offer & (~slot_fresh | {JOB_SLOTS{pick_taken}});
+  assign job_prg_desc  = slot_desc;
+
+  // The sequencer orders programs by acceptance, so a context that owns an
+  // offering slot gets no new pick, and its products reach the sequencer in
+  // program order. We leave job_prg_ready out to keep the pick on registers.
   reg [CONTEXTS-1:0] offer_held;
   integer held_s;
 
   always @(*) begin
     offer_held = {CONTEXTS{1'b0}};
     for (held_s = 0; held_s < JOB_SLOTS; held_s = held_s + 1) begin
-      if (slot_offer[held_s] && !job_prg_ready[held_s]) begin
-        offer_held[slot_owner[held_s*CTX_W+:CTX_W]] = 1'b1;
+      if (slot_offer[held_s]) begin
+        offer_held = offer_held | slot_owner[held_s*CONTEXTS+:CONTEXTS];
       end
     end
   end
 
-  // grant
+  // Pick, the first eligible context after the one picked last
   wire [CONTEXTS-1:0] eligible = prod_valid & ~offer_held;
-  reg [CTX_W-1:0] grant_ctx;
-  reg grant_found;
-  reg [SLOT_INDEX_W-1:0] grant_slot;
-  reg grant_free;
-  reg grant_fire;
-  reg [CTX_W-1:0] candidate;
-  integer offset;
+  wire [CONTEXTS-1:0] eligible_after = eligible & pick_after;
+  wire [CONTEXTS-1:0] pick_set = (|eligible_after) ? eligible_after : eligible;
+  wire [CONTEXTS-1:0] pick = pick_set & (~pick_set + CONTEXT_ONE);
+  wire [JOB_SLOTS-1:0] slot_free = slot_idle & ~job_hold_grant & ~job_hold_request;
+  reg [SLOT_INDEX_W-1:0] pick_slot;
+  reg [PRG_W-1:0] pick_desc;
   integer free_s;
+  integer desc_c;
 
   always @(*) begin
-    grant_ctx   = {CTX_W{1'b0}};
-    grant_found = 1'b0;
-    for (offset = CONTEXTS; offset >= 1; offset = offset - 1) begin
-      candidate = last_grant + offset[CTX_W-1:0];
-      if (eligible[candidate]) begin
-        grant_ctx   = candidate;
-        grant_found = 1'b1;
-      end
-    end
-
     // lowest free slot
-    grant_free = 1'b0;
-    grant_slot = {SLOT_INDEX_W{1'b0}};
+    pick_slot = {SLOT_INDEX_W{1'b0}};
     for (free_s = JOB_SLOTS - 1; free_s >= 0; free_s = free_s - 1) begin
-      if (slot_idle[free_s]) begin
-        grant_free = 1'b1;
-        grant_slot = free_s[SLOT_INDEX_W-1:0];
+      if (slot_free[free_s]) begin
+        pick_slot = free_s[SLOT_INDEX_W-1:0];
       end
     end
 
-    grant_fire = grant_found && grant_free;
-    prod_ready = {CONTEXTS{1'b0}};
-    if (grant_fire) begin
-      prod_ready[grant_ctx] = 1'b1;
+    pick_desc = {PRG_W{1'b0}};
+    for (desc_c = 0; desc_c < CONTEXTS; desc_c = desc_c + 1) begin
+      if (pick[desc_c]) begin
+        pick_desc = pick_desc | prod_desc[desc_c*PRG_W+:PRG_W];
+      end
     end
   end
+
+  wire pick_fire = (|slot_free) && (|eligible);
 
   // Done routing, one pulse per context per cycle. When slots of one context
   // finish together the lowest goes first and the others wait a cycle each.
@@ -130,7 +140,6 @@ module sjp_ctx_lane_arb (
   reg [JOB_SLOTS-1:0] done_emit;
   integer done_s;
   integer lower_s;
-  integer c;
 
   always @(*) begin
     done_now = slot_done_pending | (slot_busy & job_prg_done);
@@ -139,27 +148,29 @@ module sjp_ctx_lane_arb (
     for (done_s = 0; done_s < JOB_SLOTS; done_s = done_s + 1) begin
       done_emit[done_s] = done_now[done_s];
       for (lower_s = 0; lower_s < done_s; lower_s = lower_s + 1) begin
-        if (done_now[lower_s] &&
-            slot_owner[lower_s*CTX_W+:CTX_W] == slot_owner[done_s*CTX_W+:CTX_W]) begin
+        if (done_now[lower_s] && (slot_owner[lower_s*CONTEXTS+:CONTEXTS] ==
+                                  slot_owner[done_s*CONTEXTS+:CONTEXTS])) begin
           done_emit[done_s] = 1'b0;
         end
       end
     end
+
     prod_done = {CONTEXTS{1'b0}};
     prod_fail = {CONTEXTS{1'b0}};
-    for (c = 0; c < CONTEXTS; c = c + 1) begin
-      for (done_s = 0; done_s < JOB_SLOTS; done_s = done_s + 1) begin
-        if (done_emit[done_s] && slot_owner[done_s*CTX_W+:CTX_W] == c[CTX_W-1:0]) begin
-          prod_done[c] = 1'b1;
-          prod_fail[c] = fail_now[done_s];
-        end
+    for (done_s = 0; done_s < JOB_SLOTS; done_s = done_s + 1) begin
+      if (done_emit[done_s]) begin
+        prod_done = prod_done | slot_owner[done_s*CONTEXTS+:CONTEXTS];
+      end
+      if (done_emit[done_s] && fail_now[done_s]) begin
+        prod_fail = prod_fail | slot_owner[done_s*CONTEXTS+:CONTEXTS];
       end
     end
   end
 
   // slot state
   reg [JOB_SLOTS*SLOT_STATE_W-1:0] slot_state_next;
-  reg [JOB_SLOTS*CTX_W-1:0] slot_owner_next;
+  reg [JOB_SLOTS*CONTEXTS-1:0] slot_owner_next;
+  reg [JOB_SLOTS-1:0] slot_fresh_next;
   reg [JOB_SLOTS-1:0] slot_done_pending_next;
   reg [JOB_SLOTS-1:0] slot_fail_pending_next;
   integer s;
@@ -167,10 +178,13 @@ module sjp_ctx_lane_arb (
   always @(*) begin
     slot_state_next = slot_state;
     slot_owner_next = slot_owner;
+    slot_fresh_next = {JOB_SLOTS{1'b0}};
     slot_done_pending_next = slot_done_pending;
     slot_fail_pending_next = slot_fail_pending;
     for (s = 0; s < JOB_SLOTS; s = s + 1) begin
-      if (slot_offer[s] && job_prg_ready[s]) begin
+      if (slot_fresh[s] && !pick_taken) begin
+        slot_state_next[s*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_IDLE;
+      end else if (job_prg_valid[s] && job_prg_ready[s]) begin
         slot_state_next[s*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_BUSY;
       end
       if (slot_busy[s] && done_emit[s]) begin
@@ -181,38 +195,46 @@ module sjp_ctx_lane_arb (
         slot_fail_pending_next[s] = fail_now[s];
       end
     end
-    if (grant_fire) begin
-      slot_state_next[grant_slot*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_OFFER;
-      slot_owner_next[grant_slot*CTX_W+:CTX_W] = grant_ctx;
+    if (pick_fire) begin
+      slot_state_next[pick_slot*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_OFFER;
+      slot_owner_next[pick_slot*CONTEXTS+:CONTEXTS] = pick;
+      slot_fresh_next[pick_slot] = 1'b1;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_state        <= {JOB_SLOTS * SLOT_STATE_W{1'b0}};
-      slot_owner        <= {JOB_SLOTS * CTX_W{1'b0}};
+      slot_owner        <= {JOB_SLOTS * CONTEXTS{1'b0}};
+      slot_fresh        <= {JOB_SLOTS{1'b0}};
       slot_done_pending <= {JOB_SLOTS{1'b0}};
       slot_fail_pending <= {JOB_SLOTS{1'b0}};
-      last_grant        <= {CTX_W{1'b1}};
+      pick_ready        <= {CONTEXTS{1'b0}};
+      pick_after        <= {CONTEXTS{1'b0}};
+      job_hold_grant    <= {JOB_SLOTS{1'b0}};
     end else begin
       slot_state        <= slot_state_next;
       slot_owner        <= slot_owner_next;
+      slot_fresh        <= slot_fresh_next;
       slot_done_pending <= slot_done_pending_next;
       slot_fail_pending <= slot_fail_pending_next;
-      if (grant_fire) begin
-        last_grant <= grant_ctx;
+      pick_ready        <= pick_fire ? pick : {CONTEXTS{1'b0}};
+
+      // A pick of the top context empties the mask, so the lowest is next.
+      if (pick_fire) begin
+        pick_after <= ~((pick << 1) - CONTEXT_ONE);
       end
+
+      // a hold starts only on an empty slot and ends with its request
+      job_hold_grant <= job_hold_request & (job_hold_grant | slot_idle);
     end
   end
 
   // offered descriptor
   always @(posedge clk) begin
-    if (grant_fire) begin
-      slot_desc[grant_slot*PRG_W+:PRG_W] <= prod_desc[grant_ctx*PRG_W+:PRG_W];
+    if (pick_fire) begin
+      slot_desc[pick_slot*PRG_W+:PRG_W] <= pick_desc;
     end
   end
-
-  assign job_prg_valid = slot_offer;
-  assign job_prg_desc  = slot_desc;
 
 endmodule

@@ -762,7 +762,12 @@ module sjp_ctxmgr (
       .job_prg_desc(job_prg_desc),
       .job_prg_ready(job_prg_ready),
       .job_prg_done(job_prg_done),
-      .job_prg_fail(job_prg_fail)
+      .job_prg_fail(job_prg_fail),
+      // no slot is held yet
+      .job_hold_request({JOB_SLOTS{1'b0}}),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .job_hold_grant()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
 endmodule

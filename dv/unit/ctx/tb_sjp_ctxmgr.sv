@@ -256,6 +256,10 @@ module tb_sjp_ctxmgr;
 
   // Lane arbiter reference
   int rr_last = CONTEXTS - 1;
+  int rr_expected = -1;
+  bit rr_unsure = 0;
+  bit [CONTEXTS-1:0] rr_waiting = '0;
+  int prod_withdrawn = 0;
   int grant_count = 0;
   int cycle = 0;
 
@@ -389,6 +393,9 @@ module tb_sjp_ctxmgr;
       zero_busy = 0;
       for (s = 0; s < JOB_SLOTS; s++) seq_busy[s] = 0;
       rr_last = CONTEXTS - 1;
+      rr_expected = -1;
+      rr_unsure = 0;
+      rr_waiting = '0;
       for (c = 0; c < CONTEXTS; c++) begin
         exp_busy[c] = 0;
         exp_outstanding[c] = 0;
@@ -585,29 +592,36 @@ module tb_sjp_ctxmgr;
             ($urandom_range(99) < seq_ready_percent);
       end
 
-      // Lane arbiter reference: each grant goes to the first waiting context
-      // after the last, skipping a context whose last product is still offered
+      // Lane arbiter reference. A grant is picked a cycle ahead, so it goes
+      // to the first context after the last one picked that requested in the
+      // cycle before, had no grant then and no product offered. After a
+      // request withdrawn at an abort we cannot tell whether it had been
+      // picked, so the next grant only resets the pointer.
       found = 0;
       for (c = 0; c < CONTEXTS; c++) begin
         if (prod_ready[c]) begin
-          int expected;
-          bit [CONTEXTS-1:0] held_back;
           found++;
           if (!prod_valid[c]) error("product granted without valid");
-          held_back = '0;
-          for (int t = 0; t < JOB_SLOTS; t++) begin
-            if (job_prg_valid[t] && !job_prg_ready[t]) held_back[job_prg_desc[t*PRG_W+:CTX_W]] = 1;
-          end
-          if (held_back[c]) error($sformatf("context %0d granted while its product waits", c));
-          expected = -1;
-          for (int o = 1; o <= CONTEXTS; o++) begin
-            if (expected < 0 && prod_valid[(rr_last+o)%CONTEXTS] &&
-                !held_back[(rr_last+o)%CONTEXTS])
-              expected = (rr_last + o) % CONTEXTS;
-          end
-          if (expected != c) error($sformatf("grant to %0d, round-robin expects %0d", c, expected));
-          rr_last = c;
+          if (!rr_waiting[c])
+            error($sformatf("context %0d granted without waiting in the cycle before", c));
+          if (!rr_unsure && rr_expected != c)
+            error($sformatf("grant to %0d, round-robin expects %0d", c, rr_expected));
+          rr_last   = c;
+          rr_unsure = 0;
           grant_count++;
+        end
+      end
+      begin
+        bit [CONTEXTS-1:0] held_back;
+        held_back = prod_ready;
+        for (int t = 0; t < JOB_SLOTS; t++) begin
+          if (job_prg_valid[t]) held_back[job_prg_desc[t*PRG_W+:CTX_W]] = 1;
+        end
+        rr_waiting  = prod_valid & ~held_back;
+        rr_expected = -1;
+        for (int o = 1; o <= CONTEXTS; o++) begin
+          if (rr_expected < 0 && rr_waiting[(rr_last+o)%CONTEXTS])
+            rr_expected = (rr_last + o) % CONTEXTS;
         end
       end
       if (found > 1) error("two grants in one cycle");
@@ -655,6 +669,14 @@ module tb_sjp_ctxmgr;
                   ));
         end else if (exp_busy[c]) begin
           if (job_abort[c]) exp_remaining[c] = 0;
+
+          // an abort may withdraw a request not yet granted
+          if (job_abort[c] && prod_valid[c] && !prod_ready[c] && $urandom_range(1) != 0) begin
+            prod_valid[c] <= 1'b0;
+            prod_serial[c]--;
+            prod_withdrawn++;
+            if (rr_expected == c) rr_unsure = 1;
+          end
           if (exp_remaining[c] > 0 && !prod_valid[c] && exp_outstanding[c] < JOB_SLOTS) begin
             prod_valid[c] <= 1'b1;
             prod_desc[c*PRG_W+:PRG_W] <= '0;
@@ -1183,9 +1205,10 @@ module tb_sjp_ctxmgr;
       foreach (histogram[k]) histogram[k] = 0;
       foreach (status_of[k]) histogram[status_of[k]]++;
       $display(
-          "statuses OK %0d ABORTED %0d NO_KEY %0d KEY_INVALID %0d BUS_ERROR %0d BAD %0d, grants %0d",
+          "statuses OK %0d ABORTED %0d NO_KEY %0d KEY_INVALID %0d BUS_ERROR %0d BAD %0d, grants %0d, withdrawn %0d",
           histogram[ST_OK], histogram[ST_ABORTED], histogram[ST_NO_KEY], histogram[ST_KEY_INVALID],
-          histogram[ST_BUS_ERROR], histogram[ST_BAD_COMMAND], grant_count);
+          histogram[ST_BUS_ERROR], histogram[ST_BAD_COMMAND], grant_count, prod_withdrawn);
+      if (prod_withdrawn == 0) error("no product request was withdrawn at an abort");
     end
     check_test("random_traffic", e);
 

@@ -230,7 +230,9 @@ module tb_sjp_exp_perf;
       .job_prg_valid(prg_valid),
       .job_prg_desc(prg_desc),
       .job_prg_ready(prg_ready),
-      .job_prg_done(prg_done)
+      .job_prg_done(prg_done),
+      .job_hold_request('0),
+      .job_hold_grant()
   );
 
   sjp_seq #(
