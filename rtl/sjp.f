@@ -36,6 +36,8 @@ exp/sjp_exp_products.v
 exp/sjp_exp_job.v
 exp/sjp_expctl.v
 ctx/sjp_ctx_queue.v
+ctx/sjp_ctx_banks.v
+ctx/sjp_ctx_post.v
 ctx/sjp_ctx_lane_arb.v
 ctx/sjp_ctxmgr.v
 host/sjp_axi_master.v

@@ -32,11 +32,11 @@ progress: abc dc2; bmc3 -c
 arb: abc pdr
 
 [script]
-banks: read_slang -D FORMAL_BANKS -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
-states: read_slang -D FORMAL_STATES -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
-order: read_slang -D FORMAL_ORDER -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
-progress: read_slang -D FORMAL_PROGRESS -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
-arb: read_slang -D FORMAL_ARB -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_lane_arb.v
+banks: read_slang -D FORMAL_BANKS -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_banks.v sjp_ctx_post.v sjp_ctx_lane_arb.v
+states: read_slang -D FORMAL_STATES -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_banks.v sjp_ctx_post.v sjp_ctx_lane_arb.v
+order: read_slang -D FORMAL_ORDER -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_banks.v sjp_ctx_post.v sjp_ctx_lane_arb.v
+progress: read_slang -D FORMAL_PROGRESS -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_banks.v sjp_ctx_post.v sjp_ctx_lane_arb.v
+arb: read_slang -D FORMAL_ARB -I . -G CONTEXTS=2 -G LANES=8 -G MAX_BITS=2048 --top sjp_ctxmgr_formal sjp_ctxmgr_formal.sv sjp_ctxmgr.v sjp_ctx_queue.v sjp_ctx_banks.v sjp_ctx_post.v sjp_ctx_lane_arb.v
 prep -top sjp_ctxmgr_formal
 # Out-of-range padding of variable part-selects becomes a free value, because
 # the AIGER backend takes no x bits.
@@ -50,6 +50,8 @@ setundef -anyseq
 dv/formal/sjp_ctxmgr_formal.sv
 rtl/ctx/sjp_ctxmgr.v
 rtl/ctx/sjp_ctx_queue.v
+rtl/ctx/sjp_ctx_banks.v
+rtl/ctx/sjp_ctx_post.v
 rtl/ctx/sjp_ctx_lane_arb.v
 rtl/include/sjp_params.vh
 rtl/include/sjp_defs.vh
