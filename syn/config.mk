@@ -31,11 +31,10 @@ export SYNTH_CANONICALIZE_TCL = $(SJP_ROOT)/syn/canonicalize.tcl
 # of a lane, a converter engine) keeps its own hierarchy, so ABC maps it
 # alone. We map for area, because the speed script takes several times longer
 # on the lane and converter arrays and the whole block would not finish within
-# the hour. The context manager is mapped for speed all the same, because
-# ABC's area script stops on it with a segmentation fault.
+# the hour.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 10000
-export ABC_AREA = $(if $(filter sjp_ctxmgr,$(DESIGN)),0,1)
+export ABC_AREA = 1
 
 # timing corners (1.08 V, 125 C and 1.32 V, -40 C)
 export CORNERS = slow fast
