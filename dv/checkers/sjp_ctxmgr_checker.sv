@@ -36,10 +36,13 @@ module sjp_ctxmgr_checker (
     slot_pinned,
     shadow,
     prod_valid,
+    prod_desc,
     prod_ready,
     prod_done,
     job_prg_valid,
     job_prg_ready,
+    job_prg_desc,
+    job_prg_done,
     abort_valid,
     entry_valid,
     entry_wait,
@@ -97,10 +100,13 @@ module sjp_ctxmgr_checker (
   input [2*CONTEXTS-1:0] slot_pinned;
   input [CONTEXTS-1:0] shadow;
   input [CONTEXTS-1:0] prod_valid;
+  input [CONTEXTS*PRG_W-1:0] prod_desc;
   input [CONTEXTS-1:0] prod_ready;
   input [CONTEXTS-1:0] prod_done;
   input [JOB_SLOTS-1:0] job_prg_valid;
   input [JOB_SLOTS-1:0] job_prg_ready;
+  input [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
+  input [JOB_SLOTS-1:0] job_prg_done;
   input abort_valid;
   input [15:0] entry_valid;
   input [15:0] entry_wait;
@@ -405,6 +411,90 @@ module sjp_ctxmgr_checker (
     end
   end
 
+  // Every product reads the bank that its job pinned at issue. The
+  // exponentiation controller writes the bank into each product descriptor,
+  // the lane arbiter hands the descriptor to the sequencer, and the sequencer
+  // reads that bank's constants until the product is done. We tie the bank at
+  // the grant, at the sequencer's acceptance and in every cycle of the
+  // product to the running job's pin, so no product sees part of a new key.
+  function automatic [BANK_W-1:0] bank_of(input [PRG_W-1:0] desc);
+    return desc[PRG_BANK+:BANK_W];
+  endfunction
+
+  for (genvar g = 0; g < CONTEXTS; g++) begin : g_product_bank
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prod_valid[g] && prod_ready[g] |-> ctx_running[g] && bank_of(
+        prod_desc[g*PRG_W+:PRG_W]
+    ) == job_bank[g*BANK_W+:BANK_W])
+    else
+      $error(
+          "context %0d product granted on bank %0d, its job pinned bank %0d",
+          g,
+          bank_of(
+              prod_desc[g*PRG_W+:PRG_W]
+          ),
+          job_bank[g*BANK_W+:BANK_W]
+      );
+  end
+
+  // context of each slot's offer, as the order check above tracks it
+  int offer_owner[JOB_SLOTS];
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      offer_owner[s] = (job_prg_valid[s] && !offer_held_q[s]) ? grant_ctx_q : offer_ctx[s];
+    end
+  end
+
+  // product in each slot, from the sequencer's acceptance to its done
+  logic [JOB_SLOTS-1:0] product_busy;
+  int product_ctx[JOB_SLOTS];
+  logic [BANK_W-1:0] product_bank[JOB_SLOTS];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_busy <= '0;
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        product_ctx[s]  <= 0;
+        product_bank[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (job_prg_valid[s] && job_prg_ready[s]) begin
+          product_busy[s] <= 1'b1;
+          product_ctx[s]  <= offer_owner[s];
+          product_bank[s] <= bank_of(job_prg_desc[s*PRG_W+:PRG_W]);
+        end else if (job_prg_done[s]) begin
+          product_busy[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot_bank
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_prg_valid[s] && job_prg_ready[s] |-> offer_owner[s] >= 0 && ctx_running[offer_owner[s]]
+        && bank_of(
+        job_prg_desc[s*PRG_W+:PRG_W]
+    ) == job_bank[offer_owner[s]*BANK_W+:BANK_W])
+    else
+      $error(
+          "job slot %0d accepted a product of context %0d on bank %0d, not its pinned bank",
+          s,
+          offer_owner[s],
+          bank_of(
+              job_prg_desc[s*PRG_W+:PRG_W]
+          )
+      );
+    assert property (@(posedge clk) disable iff (!rst_n)
+        product_busy[s] |-> ctx_running[product_ctx[s]] &&
+        job_bank[product_ctx[s]*BANK_W+:BANK_W] == product_bank[s] &&
+        slot_pinned[product_bank[s]] && (state_of(
+        product_bank[s]
+    ) == BANK_ACTIVE || state_of(
+        product_bank[s]
+    ) == BANK_RETIRED))
+    else $error("job slot %0d reads bank %0d, which its job no longer pins", s, product_bank[s]);
+  end
+
   // Completions per context in push order, none lost or duplicated
   logic [7:0] order[CONTEXTS][$];
   int outstanding;
@@ -606,10 +696,13 @@ bind sjp_ctxmgr sjp_ctxmgr_checker #(
     .slot_pinned(u_banks.slot_pinned),
     .shadow(shadow),
     .prod_valid(prod_valid),
+    .prod_desc(prod_desc),
     .prod_ready(prod_ready),
     .prod_done(prod_done),
     .job_prg_valid(job_prg_valid),
     .job_prg_ready(job_prg_ready),
+    .job_prg_desc(job_prg_desc),
+    .job_prg_done(job_prg_done),
     .abort_valid(abort_valid),
     .entry_valid(entry_valid),
     .entry_wait(entry_wait),

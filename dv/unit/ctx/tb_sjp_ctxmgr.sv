@@ -243,8 +243,9 @@ module tb_sjp_ctxmgr;
   int prod_serial[CONTEXTS];
 
   // Sequencer stand-in. A product carries its context in the low bits of
-  // the descriptor and its number within the context above them.
-  localparam SERIAL_LSB = CTX_W;
+  // the descriptor, its job's bank in the bank field, as the exponentiation
+  // controller writes it, and its number within the context above that.
+  localparam SERIAL_LSB = PRG_BANK + BANK_W;
   int seq_busy[JOB_SLOTS];
   logic [CTX_W-1:0] seq_ctx[JOB_SLOTS];
   int seq_latency_max = 30;
@@ -659,6 +660,7 @@ module tb_sjp_ctxmgr;
             prod_valid[c] <= 1'b1;
             prod_desc[c*PRG_W+:PRG_W] <= '0;
             prod_desc[c*PRG_W+:CTX_W] <= c[CTX_W-1:0];
+            prod_desc[c*PRG_W+PRG_BANK+:BANK_W] <= exp_bank[c];
             prod_desc[c*PRG_W+SERIAL_LSB+:16] <= 16'(prod_serial[c]);
             prod_serial[c]++;
             exp_remaining[c]--;
