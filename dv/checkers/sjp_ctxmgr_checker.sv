@@ -55,7 +55,16 @@ module sjp_ctxmgr_checker (
     job_abort,
     load_done,
     load_status,
-    load_words
+    load_words,
+    abort_ctx,
+    entry_ctx,
+    entry_status,
+    entry_job_end,
+    job_status,
+    load_entry,
+    load_zeroizing,
+    post_now,
+    pop_valid
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -120,12 +129,34 @@ module sjp_ctxmgr_checker (
   input load_done;
   input [2:0] load_status;
   input [6:0] load_words;
+  input [CTX_W-1:0] abort_ctx;
+  input [16*CTX_W-1:0] entry_ctx;
+  input [16*3-1:0] entry_status;
+  input [15:0] entry_job_end;
+  input [3*CONTEXTS-1:0] job_status;
+  input [3:0] load_entry;
+  input load_zeroizing;
+  input [CONTEXTS-1:0] post_now;
+  input pop_valid;
 
   localparam QUEUE_DEPTH = 16;
 
   function automatic [2:0] state_of(input int bank);
     return slot_state[bank*3+:3];
   endfunction
+
+  // slot states of the two cycles before
+  logic [3*2*CONTEXTS-1:0] slot_state_last;
+  logic [3*2*CONTEXTS-1:0] slot_state_older;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_state_last  <= '0;
+      slot_state_older <= '0;
+    end else begin
+      slot_state_last  <= slot_state;
+      slot_state_older <= slot_state_last;
+    end
+  end
 
   // Handshakes hold until taken
   property hold(logic valid, logic ready);
@@ -411,6 +442,113 @@ module sjp_ctxmgr_checker (
     end
   end
 
+  // Requests in the same cycle
+
+  // An abort beats a job issue, a commit swap and a load start of its
+  // context at its edge, and every waiting command of the context ends ABORTED.
+  for (genvar g = 0; g < CONTEXTS; g++) begin : g_abort_edge
+    a_abort_beats_start :
+    assert property (@(posedge clk) disable iff (!rst_n) abort_valid && abort_ctx == g |=> !$rose(
+        job_valid[g]
+    ) && $stable(
+        shadow[g]
+    ) && !($rose(
+        load_valid
+    ) && load_ctx == g))
+    else $error("context %0d started a command at the edge of its abort", g);
+  end
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_abort_entry
+    a_abort_ends_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_abort[i] && entry_wait[i] |=> entry_done[i] && entry_status[i*3+:3] == ST_ABORTED)
+    else $error("entry %0d waited through an abort", i);
+
+    // a job that ends at the abort's edge keeps its status
+    wire [CTX_W-1:0] owner = entry_ctx[i*CTX_W+:CTX_W];
+    wire [2:0] status = job_status[owner*3+:3];
+    a_abort_keeps_job_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_job_end[i] && entry_abort[i] |=> entry_done[i] && entry_status[i*3+:3] == $past(
+        status
+    ))
+    else $error("entry %0d lost its job's status to an abort at its end", i);
+  end
+
+  // a load that ends at the abort's edge keeps its status, and a good key
+  // leaves its slot READY
+  wire load_end_at_abort = load_busy && load_done && !load_zeroizing && !load_abort &&
+      abort_valid && abort_ctx == load_ctx;
+  a_abort_keeps_load_end :
+  assert property (@(posedge clk) disable iff (!rst_n) load_end_at_abort |=> entry_status[$past(
+      load_entry
+  )*3+:3] == $past(
+      load_status
+  ) && ($past(
+      load_status
+  ) != ST_OK || state_of(
+      load_bank
+  ) == BANK_READY))
+  else $error("load of bank %0d lost its outcome to an abort at its end", load_bank);
+
+  // Completions of contexts ready at one edge post at successive edges, the
+  // lowest context first, and otherwise the longest waiting first. We keep
+  // the edge at which each context's head became ready to post.
+  longint edge_count;
+  longint ready_edge[CONTEXTS];
+  logic [CONTEXTS-1:0] ready_wait;
+  int ready_first;
+  always_comb begin
+    ready_first = -1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (ready_wait[c] && (ready_first < 0 || ready_edge[c] < ready_edge[ready_first])) begin
+        ready_first = c;
+      end
+    end
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_count <= 0;
+      ready_wait <= '0;
+      for (int c = 0; c < CONTEXTS; c++) ready_edge[c] <= 0;
+    end else begin
+      edge_count <= edge_count + 1;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (post_now[c] && !ready_wait[c]) begin
+          ready_wait[c] <= 1'b1;
+          ready_edge[c] <= edge_count;
+        end else if (pop_valid && ready_first == c) begin
+          ready_wait[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_post_oldest_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid |-> ready_first >= 0 ##1 cpl_ctx == $past(
+      ready_first
+  ))
+  else $error("completion of context %0d posted ahead of an older one", cpl_ctx);
+  a_post_every_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_wait != '0 && (!cpl_valid || cpl_ready) |-> pop_valid)
+  else $error("a completion waited while the completion port was free");
+
+  // A load starts no earlier than one edge after its slot leaves ZEROIZING
+  a_load_after_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      load_valid
+  ) |-> slot_state_last[load_bank*3+:3] == BANK_EMPTY ||
+      slot_state_last[load_bank*3+:3] == BANK_READY)
+  else
+    $error("load into bank %0d started from state %0d", load_bank, slot_state_last[load_bank*3+:3]);
+
+  // Key setup takes a waiting zeroization before a waiting load
+  a_zero_before_load :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid && load_ready |-> !zero_valid)
+  else $error("load taken while a zeroization waited");
+
   // Every product reads the bank that its job pinned at issue. The
   // exponentiation controller writes the bank into each product descriptor,
   // the lane arbiter hands the descriptor to the sequencer, and the sequencer
@@ -573,12 +711,7 @@ module sjp_ctxmgr_checker (
   cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && cpl_status == ST_BAD_COMMAND);
 
   // Bank state transitions of any slot
-  logic [3*2*CONTEXTS-1:0] slot_state_last;
   logic [8:0] moved;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) slot_state_last <= '0;
-    else slot_state_last <= slot_state;
-  end
   always_comb begin
     moved = '0;
     for (int b = 0; b < 2 * CONTEXTS; b++) begin
@@ -612,6 +745,13 @@ module sjp_ctxmgr_checker (
   cover property (@(posedge clk) disable iff (!rst_n) moved[7]);
   c_bank_zeroizing_to_empty :
   cover property (@(posedge clk) disable iff (!rst_n) moved[8]);
+
+  // a load starting one edge after its slot became EMPTY
+  c_load_right_after_zeroize :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      load_valid
+  ) && slot_state_last[load_bank*3+:3] == BANK_EMPTY &&
+      slot_state_older[load_bank*3+:3] == BANK_ZEROIZING);
 
   // Abort in each command state
   c_abort_job_waiting :
@@ -715,5 +855,14 @@ bind sjp_ctxmgr sjp_ctxmgr_checker #(
     .job_abort(job_abort),
     .load_done(load_done),
     .load_status(load_status),
-    .load_words(load_words)
+    .load_words(load_words),
+    .abort_ctx(abort_ctx),
+    .entry_ctx(entry_ctx),
+    .entry_status(entry_status),
+    .entry_job_end(entry_job_end),
+    .job_status(job_status),
+    .load_entry(load_entry),
+    .load_zeroizing(load_zeroizing),
+    .post_now(post_now),
+    .pop_valid(pop_valid)
 );

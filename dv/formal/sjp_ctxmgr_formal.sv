@@ -281,6 +281,8 @@ module sjp_ctxmgr_formal (
   reg [BANK_W-1:0] zero_bank_q;
   reg [JOB_SLOTS-1:0] job_prg_valid_q;
   reg [JOB_SLOTS-1:0] job_prg_ready_q;
+  reg abort_valid_q;
+  reg [CTX_W-1:0] abort_ctx_q;
 
   // Pins seen at the job port: set when job_valid rises, cleared by job_done
   localparam KEY_W = WORDS_W + CLASS_W + 7 + 64 + 1;
@@ -382,6 +384,8 @@ module sjp_ctxmgr_formal (
       zero_bank_q <= {BANK_W{1'b0}};
       job_prg_valid_q <= {JOB_SLOTS{1'b0}};
       job_prg_ready_q <= {JOB_SLOTS{1'b0}};
+      abort_valid_q <= 1'b0;
+      abort_ctx_q <= {CTX_W{1'b0}};
       pin_valid <= {CONTEXTS{1'b0}};
       pin_bank <= {BANK_W * CONTEXTS{1'b0}};
       pin_key <= {KEY_W * CONTEXTS{1'b0}};
@@ -524,6 +528,8 @@ module sjp_ctxmgr_formal (
       zero_bank_q <= zero_bank;
       job_prg_valid_q <= job_prg_valid;
       job_prg_ready_q <= job_prg_ready;
+      abort_valid_q <= abort_valid;
+      abort_ctx_q <= abort_ctx;
     end
   end
 
@@ -709,6 +715,12 @@ module sjp_ctxmgr_formal (
           endcase
         end
       end
+
+      // a load starts no earlier than one edge after its slot left ZEROIZING
+      if (load_valid && !load_valid_q) begin
+        assert (slot_of(bank_state_q, load_bank) == BANK_EMPTY ||
+                slot_of(bank_state_q, load_bank) == BANK_READY);
+      end
     end
   end
 `endif
@@ -725,6 +737,18 @@ module sjp_ctxmgr_formal (
       if (past_valid && cpl_valid_q && !cpl_ready_q) begin
         assert (cpl_valid);
         assert ({cpl_tag, cpl_ctx, cpl_op, cpl_status} == cpl_fields_q);
+      end
+
+      // an abort beats a job issue, a commit swap and a load start of its
+      // context at its edge
+      if (past_valid && abort_valid_q) begin
+        for (c = 0; c < CONTEXTS; c = c + 1) begin
+          if (abort_ctx_q == c[CTX_W-1:0]) begin
+            assert (!job_rise[c]);
+            assert (bank_state[c*8+7] == bank_state_q[c*8+7]);
+            assert (!(load_valid && !load_valid_q && load_ctx == c[CTX_W-1:0]));
+          end
+        end
       end
     end
   end

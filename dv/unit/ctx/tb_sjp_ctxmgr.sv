@@ -42,7 +42,7 @@ module tb_sjp_ctxmgr;
   logic [CTX_W-1:0] abort_ctx;
   wire [8*CONTEXTS-1:0] bank_state;
   wire load_valid;
-  logic load_ready;
+  wire load_ready;
   wire [CTX_W-1:0] load_ctx;
   wire [BANK_W-1:0] load_bank;
   wire [31:0] load_addr;
@@ -211,7 +211,10 @@ module tb_sjp_ctxmgr;
   logic [31:0] model_staged[CONTEXTS];
   bit model_shadow[CONTEXTS];
 
-  // Key setup stand-in
+  // Key setup stand-in. Like key setup, it takes no load while a
+  // zeroization waits.
+  logic load_offer;
+  assign load_ready = load_offer && !zero_valid;
   int ks_latency_min = 20;
   int ks_latency_max = 200;
   int ks_busy = 0;
@@ -376,7 +379,7 @@ module tb_sjp_ctxmgr;
       cmd_valid <= 0;
       abort_valid <= 0;
       cpl_ready <= 0;
-      load_ready <= 0;
+      load_offer <= 0;
       load_done <= 0;
       zero_ready <= 0;
       zero_done <= 0;
@@ -464,7 +467,7 @@ module tb_sjp_ctxmgr;
         end
         bank_content[load_bank] = 32'hbad0_0000;
       end
-      load_ready <= !ks_busy && !(load_valid && load_ready) && ($urandom_range(3) != 0);
+      load_offer <= !ks_busy && !(load_valid && load_ready) && ($urandom_range(3) != 0);
       if (ks_busy == 1) begin
         if (load_abort && ks_drain < 0) ks_drain = $urandom_range(12, 1);
         if (ks_drain > 0) ks_drain--;
