@@ -220,6 +220,30 @@ barriers allow and the younger ones fill its waits. The context manager
 grants a free job slot to the next context with a product
 ready, round-robin, so contexts share the lanes at product boundaries.
 
+The lane arbiter in the context manager picks the context and the slot
+from registers only, a cycle ahead of the handshake. A context is eligible
+when its product request is up and none of its slots is still offering,
+and the pick is the first eligible context after the one picked last, in
+the lowest free slot. In the next cycle the arbiter raises ``prod_ready``
+for that context and the slot offers the product to the sequencer, both
+only if the request is still up. A request withdrawn in between therefore
+never runs, and the slot becomes free again.
+
+===== ================================ ================== ================
+cycle lane arbiter                     context's products sequencer slot
+===== ================================ ================== ================
+t     picks context c and slot s       request up         idle
+t+1   ``prod_ready[c]``, slot s offers handshake          accepts
+t+2   can pick c again                 next request up    runs
+===== ================================ ================== ================
+
+A context's products can thus be granted every second cycle at most. This
+costs nothing while a product waits for a free slot, because a slot is
+freed by its registered done either way, and it takes the arbiter and the
+controller's request logic out of one combinational path. A slot can also
+be held empty for another user (``job_hold_request``). The hold is granted
+once the slot is free, and the slot is not picked until the request drops.
+
 A product has six barriers, and with short fences each costs about 11
 cycles, so a product alone keeps the lanes busy for its issue cycles only
 (about 90 in class 1, and about 300 of the 349 cycles of a dependent
@@ -236,8 +260,8 @@ A program in a slot waits before its first operation until no older
 program still has to write a vector that it reads, read a vector that it
 writes, or write a vector that it writes. Age is the order of acceptance
 into the slots, and the context manager offers the products of one
-context in program order, one per cycle, so a context's products are
-always accepted in the order of its ladder. An older program counts as
+context in program order, one offer at a time, so a context's products
+are always accepted in the order of its ladder. An older program counts as
 finished when its last short fence has returned and its ``m_r`` word is
 stored, which is the first cycle in which a younger program's read sees
 the result. A write-after-read wait ends earlier, once the older program

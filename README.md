@@ -107,9 +107,11 @@ tests with no known failure, in about 31 minutes on 8 cores. The bound checkers 
   come from a seeded generator and the key objects are built from them
   with the package.
 - `make formal` proves the context manager's bank and order properties
-  with SymbiYosys at 2 contexts and three job slots. The task `arb` is an
-  unbounded proof, and `banks`, `order` and `states` are bounded at depth
-  12. The same properties run as concurrent assertions in the checker.
+  with SymbiYosys at 2 contexts and three job slots. The task `arb` proves
+  the lane arbiter alone without a bound, with product requests that may
+  be withdrawn before their grant and job slots that may be held, and
+  `banks`, `order` and `states` are bounded at depth 12. The same
+  properties run as concurrent assertions in the checkers.
   The task `progress` proves, at depth 56, that a watched command
   completes within 50 cycles of its push at 2 contexts, a bound derived
   from the specification (at most four zeroizations, one other load and
