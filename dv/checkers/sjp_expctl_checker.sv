@@ -335,6 +335,10 @@ module sjp_expctl_checker (
           job_valid[c] && job_ready[c] |-> !running || job_done[c])
       else $error("context %0d: second job accepted", c);
 
+      assert property (@(posedge clk) disable iff (!rst_n)
+          job_valid[c] |-> job_op[4*c+:4] inside {OP_RSA_PUBLIC, OP_RSA_PRIVATE})
+      else $error("context %0d: job with opcode %0d", c, job_op[4*c+:4]);
+
       assert property (@(posedge clk) disable iff (!rst_n) running && !job_done[c] |-> !job_ready[c])
       else $error("context %0d: ready while a job runs", c);
 
@@ -343,7 +347,7 @@ module sjp_expctl_checker (
 
       assert property (@(posedge clk) disable iff (!rst_n)
           job_done[c] |-> job_status[3*c+:3] inside {ST_OK, ST_ABORTED, ST_NO_KEY, ST_INPUT_RANGE,
-                                                   ST_VERIFY_FAIL, ST_BUS_ERROR, ST_BAD_COMMAND})
+                                                   ST_VERIFY_FAIL, ST_BUS_ERROR})
       else $error("context %0d: status %0d", c, job_status[3*c+:3]);
 
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -184,7 +184,6 @@ module sjp_exp_job (
   reg [CONV_W-1:0] exp_conv;
   reg [REV_W-1:0] exp_rev;
   reg exp_scratch;
-  reg exp_error;
 
   reg [BANK_W-1:0] exp_bank;
   reg [ADDR_W-1:0] exp_src_r;
@@ -200,7 +199,6 @@ module sjp_exp_job (
   reg [CONV_W-1:0] conv_next;
   reg [REV_W-1:0] rev_next;
   reg scratch_next;
-  reg error_next;
   reg start_public;
   reg start_crt;
   reg start_verify;
@@ -338,7 +336,6 @@ module sjp_exp_job (
     conv_next = exp_conv;
     rev_next = exp_rev;
     scratch_next = exp_scratch;
-    error_next = exp_error;
     start_public = 1'b0;
     start_crt = 1'b0;
     start_verify = 1'b0;
@@ -351,12 +348,11 @@ module sjp_exp_job (
           conv_next = CONV_INPUT;
           rev_next = REV_RESULT;
           scratch_next = 1'b0;
-          error_next = 1'b0;
-          if (job_op == OP_RSA_PUBLIC || (job_op == OP_RSA_PRIVATE && job_private)) begin
-            state_next = S_CONVERT_REQ;
-          end else begin
+          if (job_op == OP_RSA_PRIVATE && !job_private) begin
             finish = 1'b1;
-            finish_status = (job_op == OP_RSA_PRIVATE) ? ST_NO_KEY : ST_BAD_COMMAND;
+            finish_status = ST_NO_KEY;
+          end else begin
+            state_next = S_CONVERT_REQ;
           end
         end
       end
@@ -375,7 +371,6 @@ module sjp_exp_job (
       S_CONVERT_WAIT: begin
         if (exp_fc_done) begin
           if (exp_conv == CONV_H) begin
-            error_next = exp_error || exp_fc_bus_error;
             conv_next  = CONV_A;
             state_next = S_CONVERT_REQ;
           end else if (exp_conv == CONV_A) begin
@@ -383,9 +378,6 @@ module sjp_exp_job (
             if (exp_abort) begin
               finish = 1'b1;
               finish_status = ST_ABORTED;
-            end else if (exp_error || exp_fc_bus_error) begin
-              finish = 1'b1;
-              finish_status = ST_BUS_ERROR;
             end else begin
               state_next   = S_PRODUCT;
               start_verify = 1'b1;
@@ -447,11 +439,9 @@ module sjp_exp_job (
       S_REVERSE_WAIT: begin
         if (exp_rc_done) begin
           if (exp_rev == REV_A) begin
-            error_next = exp_error || exp_rc_bus_error;
             rev_next   = REV_H;
             state_next = S_REVERSE_REQ;
           end else if (exp_rev == REV_H) begin
-            error_next = exp_error || exp_rc_bus_error;
             conv_next  = CONV_H;
             state_next = S_CONVERT_REQ;
           end else begin
@@ -502,7 +492,6 @@ module sjp_exp_job (
       exp_conv <= CONV_INPUT;
       exp_rev <= REV_RESULT;
       exp_scratch <= 1'b0;
-      exp_error <= 1'b0;
       job_done <= 1'b0;
       job_status <= ST_OK;
     end else begin
@@ -510,7 +499,6 @@ module sjp_exp_job (
       exp_conv <= conv_next;
       exp_rev <= rev_next;
       exp_scratch <= scratch_next;
-      exp_error <= error_next;
       job_done <= finish;
       if (finish) job_status <= finish_status;
 

@@ -616,7 +616,12 @@ module sjp_keysetup_load (
             state <= ST_IDLE;
           end
 
-          default: state <= ST_IDLE;
+          // An unused encoding can only come from a fault. We end the load as
+          // invalid through the drain, so key setup zeroizes its bank.
+          default: begin
+            ld_status <= ST_KEY_INVALID;
+            state <= ST_DRAIN;
+          end
         endcase
       end
     end

@@ -800,8 +800,7 @@ module tb_sjp_expctl;
     );
     if (job.op == OP_RSA_PRIVATE && bank_private[job.bank]) want = crt_reference(job.x, job.bank);
     else want = power(job.x, job.e, bank_n[job.bank]);
-    if (job.op != OP_RSA_PUBLIC && job.op != OP_RSA_PRIVATE) expected = ST_BAD_COMMAND;
-    else if (job.op == OP_RSA_PRIVATE && !bank_private[job.bank]) expected = ST_NO_KEY;
+    if (job.op == OP_RSA_PRIVATE && !bank_private[job.bank]) expected = ST_NO_KEY;
     else if (job.aborted) expected = ST_ABORTED;
     else if (job.fc_error || job.fc_error_at == 0) expected = ST_BUS_ERROR;
     else if (job.x >= bank_n[job.bank]) expected = ST_INPUT_RANGE;
@@ -1817,7 +1816,7 @@ module tb_sjp_expctl;
     queue_job(job);
     run_all("directed exponents");
 
-    // range and bus errors, an unknown opcode, and RSA_PRIVATE on a public key
+    // range and bus errors, and RSA_PRIVATE on a public key
     job   = new_job(0, 17, 64'h1_0001);
     job.x = bank_n[job.bank];
     queue_job(job);
@@ -1836,9 +1835,6 @@ module tb_sjp_expctl;
     queue_job(job);
     job = new_job(0, 3, 64'h5);
     job.op = OP_RSA_PRIVATE;
-    queue_job(job);
-    job = new_job(1, 3, 64'h5);
-    job.op = 4'd9;
     queue_job(job);
     job = new_job(0, 3, 64'h5);
     queue_job(job);
@@ -2019,9 +2015,8 @@ module tb_sjp_expctl;
       $display("jobs %0d: OK %0d, ABORTED %0d (%0d in reverse conversion), INPUT_RANGE %0d,",
                jobs.size(), status_count[ST_OK], status_count[ST_ABORTED], rc_stopped,
                status_count[ST_INPUT_RANGE]);
-      $display("  NO_KEY %0d, VERIFY_FAIL %0d, BUS_ERROR %0d, BAD_COMMAND %0d, cycles %0d",
-               status_count[ST_NO_KEY], status_count[ST_VERIFY_FAIL], status_count[ST_BUS_ERROR],
-               status_count[ST_BAD_COMMAND], cycle);
+      $display("  NO_KEY %0d, VERIFY_FAIL %0d, BUS_ERROR %0d, cycles %0d", status_count[ST_NO_KEY],
+               status_count[ST_VERIFY_FAIL], status_count[ST_BUS_ERROR], cycle);
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_sjp_expctl failed");

@@ -236,10 +236,6 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   (large build, `make test`, test `top_large_crt_timing`) than one that
   fails it, for the final conversion and write. This shows only the
   outcome, which the status reports anyway.
-- If a fault put key setup's load sequencer into an unused state encoding,
-  its default arm returns it to idle without ending the load, so the load
-  would never complete. Key setup's own state machine returns to reset and
-  zeroizes instead, which suits a secure element better.
 - The specification does not state the outcome where two requests meet
   in one cycle: an AXI4-Lite read and write together (a CPL_DATA read with
   a CPL_POP write), a write-one-to-clear of ERROR or IRQ_STAT.OVERFLOW in
