@@ -249,7 +249,8 @@ its job is aborted, so no tree result or fence is ever left for the next
 program of the slot. The aborted job only stops offering products, and
 the results of its last products are discarded.
 
-The service slot runs key setup, zeroization and the table build. A credit
+The service slot runs key setup, zeroization, the table build and the
+wipes of working memory (see `Clearing working memory`_). A credit
 counter in eighths grows by 3 every cycle and saturates at 16. While it is
 positive a ready service operation wins the cycle and pays 8, and in any
 cycle with no ready job operation the service slot issues for free. Key
@@ -288,10 +289,11 @@ class vectors of its rows, and the three modulus groups of every bank
 Key setup
 ---------
 
-After reset, key setup clears the key store and every constant RAM word,
-then builds the matrices and split entries on the lanes with Fermat
-inversions, and writes the class vectors from the generated table. The
-block reports READY when this is done.
+After reset, key setup clears the key store, every constant RAM word and
+every redundant store entry, then builds the matrices and split entries on
+the lanes with Fermat inversions, and writes the class vectors from the
+generated table. Beside the build it clears the working RAM. The block
+reports READY when all of this is done.
 
 A KEY_LOAD fetches the blob into the key store and checks its fields. It
 converts N and R2 into residues, computes ``N^-1`` in every left channel
@@ -415,8 +417,9 @@ context in all), and the job reads each 64-bit word of ``dp`` and ``dq``
 from the key store before the ladders reach it.
 
 A job writes the scratch area only in step 5, and step 5's conversions
-always run once it has started, even when the job is aborted, so no
-intermediate value of a private job outlives the job.
+always run once it has started, even when the job is aborted, so the
+scratch area never keeps a value of a private job. The job's working
+vectors are cleared at its end (see `Clearing working memory`_).
 
 Wider product inputs
 ~~~~~~~~~~~~~~~~~~~~
@@ -475,6 +478,74 @@ primes' class. Key setup then forms the extra constants on the lanes.
 * The check ``qinv·q ≡ 1 (mod p)``: ``Mont(Mont(qinv, q), R2p)`` must give
   ``1 + j·p`` with the same small ``j`` in every left channel, tested like
   the round trip of the bank check.
+
+Clearing working memory
+-----------------------
+
+A private key leaves residues in memories that no port reads. Key setup
+overwrites them with zeros at three points.
+
+=================== =======================================================
+when                what is cleared
+=================== =======================================================
+after reset         every working RAM word of every lane and every
+                    redundant store entry, beside the key store and
+                    constant RAM
+after a KEY_LOAD    the 12 setup vectors, the service slot's three
+                    temporaries, the redundant store entries of the setup
+                    vectors and the ``m_r`` words held in the service
+                    slot's redundant script
+after RSA_PRIVATE   the context's 11 vectors, their redundant store entries
+                    and the context's key store scratch area
+=================== =======================================================
+
+The clears run whatever the status. A load counts as running until its
+clear is done, so its slot stays LOADING and no other load or service
+program starts meanwhile. A private job decides its status, then asks for
+its clear, and posts the completion when the clear is done. An abort that
+arrives after the status is decided does not change it.
+
+Two wipe engines do the work, one for reset and loads and one for jobs.
+Each writes a range of working RAM with raw service-slot operations, one
+word address per operation in every lane (``0·1`` into working RAM), and
+at the same time writes zeros over its redundant store and key store
+ranges. It ends with a fenced no-op, so done means every zero has landed.
+The raw port, the redundant store port and the key store port of key
+setup go first to the engine that owns key setup (table build, load or
+zeroization), then to the setup wipe, then to a job's wipe. An operation
+once offered stays offered until it is taken, and a queue of issuers
+sends each returning long fence to the engine, the setup wipe or the job
+wipe.
+
+We write zeros directly rather than run a product by a zero vector,
+because such a product does not give zeros in the left base. There
+``z = K1·(m - q) + K1·t`` with ``q = t = 0`` reduces to a pseudo-residue
+of zero, which is usually ``m`` itself. The zero writes use accumulator
+``ACCS - 1`` of the service slot, which no raw engine of key setup uses,
+so a two-term raw sum of a load survives a wipe operation between its
+terms. Programs do use that accumulator, but the sequencer takes no raw
+operation while the service slot runs a program.
+
+After reset the table build uses the lowest working RAM words as scratch
+(520 words in the large build, 528 in the small one), so the setup wipe
+clears the rest in the build's idle cycles and these words after the
+build.
+
+Measured figures, in cycles:
+
+========================================================= ======= ======= ===========================
+figure                                                    large   small   tests
+========================================================= ======= ======= ===========================
+clear of a private job's vectors, no other traffic        136     222     ``keys_large``, ``keys_small``
+clear of a private job's vectors, every job slot busy     314     546     ``keys_large``, ``keys_small``
+2,048-bit private key load, its clear included            7,867           ``keys_private_large``
+reset to READY, table build and clear                     50,623  59,761  ``keys_large``, ``keys_small``
+========================================================= ======= ======= ===========================
+
+Not cleared are the temporaries and redundant script words of the three
+job slots, the lanes' per-slot accumulators and constant registers, and
+the internal RAMs of both converters, which hold digits of ``a_q`` and
+``h`` after step 5. The README lists them as known issues.
 
 Cycle budgets
 -------------

@@ -88,9 +88,11 @@ value.
 
 Reset clears every queue, every context and every bank, so all contexts
 are empty afterwards. The block then runs its initialization on its own.
-It clears the key store and the constant memories and builds the channel
-tables. ``STATUS.READY`` is 0 until this is done. Commands can be pushed
-before that. They wait in the command queue and run once ``READY`` is 1.
+It clears the key store, the constant memories, the lanes' working
+memories and the sequencer's redundant store, and builds the channel
+tables. ``STATUS.READY`` is 0 until all of this is done. Commands can be
+pushed before that. They wait in the command queue and run once ``READY``
+is 1.
 
 Registers
 ---------
@@ -207,6 +209,15 @@ result raised to e gives back ``c`` modulo N. If that check fails the job
 completes VERIFY_FAIL and writes nothing. RSA_PRIVATE on a bank that holds
 a public key completes NO_KEY and reads nothing.
 
+Before the completion of an RSA_PRIVATE that issued on a private key is
+written, whatever its status, the block overwrites with zeros the
+context's working vectors, their redundant store entries and the
+context's key store scratch words. The status is decided before this
+clear starts, and an abort accepted after that point does not change it.
+Before the completion of a KEY_LOAD is written, whatever its status, key
+setup overwrites its own working vectors with zeros in the same way. No
+port reads these memories.
+
 A public key blob is:
 
 ========================= ==================================================
@@ -310,7 +321,9 @@ The slot states change as follows.
 from         event                       to
 ============ =========================== ===================================
 EMPTY, READY KEY_LOAD starts on it       LOADING
-LOADING      load passes every check     READY
+LOADING      load passes every check     READY (with its completion,
+                                         after the clear of its working
+                                         vectors)
 LOADING      load fails                  EMPTY (key setup clears every word
                                          of the slot before it reports)
 LOADING      load is aborted             ZEROIZING
@@ -336,7 +349,8 @@ which they finish is free.
   completes NO_KEY at once.
 * A KEY_LOAD does not hold back later jobs or commits. It starts when
   every earlier KEY_LOAD and KEY_COMMIT of its context has finished, the
-  context's shadow slot is EMPTY or READY, and no other load is running.
+  context's shadow slot is EMPTY or READY, and no other load is running
+  (a load runs until its completion is written).
   Of the loads able to start, the oldest pushed starts first. A load into
   a READY slot replaces the staged key.
 * A KEY_COMMIT takes effect when every earlier command of its context has
@@ -366,7 +380,9 @@ pushed before the abort completes ABORTED. In detail:
 
 * A waiting job, load or commit completes ABORTED.
 * A running job stops at its next Montgomery-product boundary. Its
-  products drain and are discarded, and it completes ABORTED. If it is
+  products drain and are discarded, and it completes ABORTED. An
+  RSA_PRIVATE whose status is already decided (see `Memory formats`_)
+  keeps it. If it is
   writing its result, the abort reaches the write channel within 8 cycles
   of the cycle in which the ABORT write is accepted. Every result beat
   first offered after that is still sent, with ``wstrb`` 0, so the bursts

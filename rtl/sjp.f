@@ -29,6 +29,7 @@ keys/sjp_keysetup_convert.v
 keys/sjp_keysetup_step_table.v
 keys/sjp_keysetup_steps.v
 keys/sjp_keysetup_load.v
+keys/sjp_keysetup_wipe.v
 keys/sjp_keysetup.v
 exp/sjp_rr_arbiter.v
 exp/sjp_exp_bits.v

@@ -55,7 +55,16 @@ module sjp_expctl_checker (
     exp_ks_grant,
     exp_ks_rsp_valid,
     ks_owner_valid,
-    ks_owner_ready
+    ks_owner_ready,
+    wipe_req_valid,
+    wipe_req_ctx,
+    wipe_req_ready,
+    wipe_done,
+    wipe_busy,
+    wipe_owner,
+    exp_wipe_request,
+    exp_wipe_grant,
+    exp_wipe_done
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -122,6 +131,15 @@ module sjp_expctl_checker (
   input [CONTEXTS-1:0] exp_ks_rsp_valid;
   input ks_owner_valid;
   input ks_owner_ready;
+  input wipe_req_valid;
+  input [CTX_W-1:0] wipe_req_ctx;
+  input wipe_req_ready;
+  input wipe_done;
+  input wipe_busy;
+  input [CTX_W-1:0] wipe_owner;
+  input [CONTEXTS-1:0] exp_wipe_request;
+  input [CONTEXTS-1:0] exp_wipe_grant;
+  input [CONTEXTS-1:0] exp_wipe_done;
 
   // True when product b reads or writes a vector that product a writes,
   // or writes a vector that product a reads. Only the source and vector
@@ -256,6 +274,23 @@ module sjp_expctl_checker (
 
   // per context
   genvar c;
+  // wipe front end: one wipe at a time, its done only to its owner
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(exp_wipe_grant))
+  else $error("two wipes granted at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wipe_req_valid |-> wipe_busy && wipe_req_ctx == wipe_owner)
+  else $error("wipe request without its owner");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wipe_req_valid && !wipe_req_ready |=> wipe_req_valid && $stable(
+      wipe_req_ctx
+  ))
+  else $error("wipe request changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) |exp_wipe_done |-> wipe_busy && wipe_done)
+  else $error("wipe done without a wipe");
+
   generate
     for (c = 0; c < CONTEXTS; c = c + 1) begin : gen_context
       logic running;
@@ -271,6 +306,8 @@ module sjp_expctl_checker (
       logic [BANK_W-1:0] bank;
       int sink_conversions;
       int clear_conversions;
+      logic wipe_open;
+      logic wiped;
       wire [PRG_W-1:0] desc = prod_desc[PRG_W*c+:PRG_W];
       wire take = job_valid[c] && job_ready[c];
       wire [2:0] status = job_status[3*c+:3];
@@ -301,8 +338,14 @@ module sjp_expctl_checker (
           bank <= '0;
           sink_conversions <= 0;
           clear_conversions <= 0;
+          wipe_open <= 1'b0;
+          wiped <= 1'b0;
         end else begin
           last_seen <= desc;
+          if (exp_wipe_grant[c]) wipe_open <= 1'b1;
+          else if (exp_wipe_done[c]) wipe_open <= 1'b0;
+          if (take) wiped <= 1'b0;
+          else if (exp_wipe_done[c]) wiped <= 1'b1;
           took <= take;
           if (take) begin
             private_job <= (job_op[4*c+:4] == OP_RSA_PRIVATE);
@@ -454,6 +497,23 @@ module sjp_expctl_checker (
       assert property (@(posedge clk) disable iff (!rst_n) rc_passed < CONTEXTS)
       else $error("context %0d: passed over by the reverse converter arbiter", c);
 
+      // wipes of private jobs
+      assert property (@(posedge clk) disable iff (!rst_n)
+          job_done[c] && private_job && private_key |-> wiped && !wipe_open)
+      else $error("context %0d: private job reported before its wipe", c);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          exp_wipe_request[c] |-> running && private_job && private_key && outstanding == 0 &&
+          !prod_valid[c] && !(fc_busy && fc_owner == c) && !(rc_busy && rc_owner == c))
+      else $error("context %0d: wipe asked with work outstanding", c);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          exp_wipe_request[c] && !exp_wipe_grant[c] |=> exp_wipe_request[c])
+      else $error("context %0d: wipe request withdrawn", c);
+
+      assert property (@(posedge clk) disable iff (!rst_n) wipe_open |-> !job_done[c])
+      else $error("context %0d: done while its wipe runs", c);
+
       assert property (@(posedge clk) disable iff (!rst_n) fc_busy && fc_owner == c |-> running)
       else $error("context %0d: forward conversion without a job", c);
 
@@ -524,5 +584,14 @@ bind sjp_expctl sjp_expctl_checker #(
     .exp_ks_grant(exp_ks_grant),
     .exp_ks_rsp_valid(exp_ks_rsp_valid),
     .ks_owner_valid(ks_owner_valid),
-    .ks_owner_ready(ks_owner_ready)
+    .ks_owner_ready(ks_owner_ready),
+    .wipe_req_valid(wipe_req_valid),
+    .wipe_req_ctx(wipe_req_ctx),
+    .wipe_req_ready(wipe_req_ready),
+    .wipe_done(wipe_done),
+    .wipe_busy(wipe_busy),
+    .wipe_owner(wipe_owner),
+    .exp_wipe_request(exp_wipe_request),
+    .exp_wipe_grant(exp_wipe_grant),
+    .exp_wipe_done(exp_wipe_done)
 );

@@ -59,7 +59,34 @@ module sjp_keysetup_checker #(
     input logic zero_with_cram,
     input logic zero_busy,
     input logic zero_finished,
-    input logic [4:0] zero_target
+    input logic [4:0] zero_target,
+    input logic port_op_valid,
+    input logic port_op_ready,
+    input logic [511:0] port_op,
+    input logic port_fence,
+    input logic port_ks_valid,
+    input logic port_rs_valid,
+    input logic [1:0] issuer,
+    input logic setup_start,
+    input logic setup_busy,
+    input logic [15:0] setup_wram_first,
+    input logic [15:0] setup_wram_last,
+    input logic setup_rs_valid,
+    input logic job_start,
+    input logic job_busy,
+    input logic [15:0] job_wram_first,
+    input logic [15:0] job_rs_first,
+    input logic [15:0] job_ks_first,
+    input logic job_ks_valid,
+    input logic job_rs_valid,
+    input logic wipe_table_done,
+    input logic wipe_load_done,
+    input logic load_finished,
+    input logic wipe_valid,
+    input logic wipe_ready,
+    input logic wipe_done,
+    input logic fence_owner_valid,
+    input logic fence_owner_ready
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -121,7 +148,7 @@ module sjp_keysetup_checker #(
   always_comb begin
     cram_low = CRAM_BANK + int'(zero_target) * BANK_WORDS;
     ks_low   = zero_with_cram ? int'(zero_target) * KS_BANK_WORDS : 0;
-    rs_low   = zero_with_cram ? RS_BANK_BASE + int'(zero_target) * BANK_SCALARS : RS_BANK_BASE;
+    rs_low   = zero_with_cram ? RS_BANK_BASE + int'(zero_target) * BANK_SCALARS : 0;
   end
 
   // handshakes hold their payload
@@ -250,15 +277,90 @@ module sjp_keysetup_checker #(
   a_zero_rs_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       zero_busy && ks_rs_valid |-> ks_rs_data == 32'd0 && int'(ks_rs_addr[RS_W-1:0]) >= rs_low &&
-      int'(ks_rs_addr[RS_W-1:0]) < rs_low + (zero_with_cram ? BANK_SCALARS : BANKS * BANK_SCALARS));
+      int'(ks_rs_addr[RS_W-1:0]) < rs_low +
+      (zero_with_cram ? BANK_SCALARS : RS_BANK_BASE + BANKS * BANK_SCALARS));
   a_zero_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
       zero_finished |->
       cram_writes == (zero_with_cram ? BANK_WORDS : 0) &&
       ks_writes == (zero_with_cram ? KS_BANK_WORDS : KS_DEPTH) &&
-      rs_writes == (zero_with_cram ? BANK_SCALARS : BANKS * BANK_SCALARS));
+      rs_writes == (zero_with_cram ? BANK_SCALARS : RS_BANK_BASE + BANKS * BANK_SCALARS));
+
+  // wipes
+  localparam [1:0] ISSUER_ENGINE = 2'd0;
+  localparam [1:0] ISSUER_SETUP = 2'd1;
+  wire [LOP_W-1:0] wipe_word = port_op[LOP_W-1:0];
+  wire wipe_accept = port_op_valid && port_op_ready && issuer != ISSUER_ENGINE;
+  wire wipe_zero_op = wipe_accept && wipe_word[LOP_KIND+:2] == LOP_KIND_MAC;
+  wire [WADDR_W-1:0] wipe_address = wipe_word[LOP_WD+:WADDR_W];
+  logic load_wipe_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_wipe_open <= 1'b0;
+    else if (load_finished) load_wipe_open <= 1'b1;
+    else if (load_done) load_wipe_open <= 1'b0;
+  end
+
+  a_port_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_op_valid && !port_op_ready |=> port_op_valid && $stable(
+      port_op
+  ));
+  a_wipe_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wipe_zero_op |-> wipe_word[LOP_SEL_A+:2] == SEL_A_BUS && wipe_word[LOP_BUS+:32] == 32'd0 &&
+      wipe_word[LOP_SEL_B+:2] == SEL_B_ONE && wipe_word[LOP_DST_WRAM] &&
+      !wipe_word[LOP_DST_TREE] && !wipe_word[LOP_DST_CWREG] && !wipe_word[LOP_DST_CHECK] &&
+      wipe_word[LOP_ALL_LANES] && wipe_word[LOP_CLEAR] && wipe_word[LOP_LAST] &&
+      int'(wipe_word[LOP_ACC+:ACC_W]) == ACCS - 1);
+  a_wipe_setup_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wipe_zero_op && issuer == ISSUER_SETUP |->
+      wipe_address >= setup_wram_first[WADDR_W-1:0] &&
+      wipe_address <= setup_wram_last[WADDR_W-1:0]);
+  a_wipe_job_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wipe_zero_op && issuer != ISSUER_SETUP |->
+      int'(wipe_address) >= int'(job_wram_first) &&
+      int'(wipe_address) < int'(job_wram_first) + CTX_VECS * VEC_WORDS);
+  // the sequencer takes no raw op while the service slot runs a program
+  a_wipe_quiet_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe_accept |-> !load_prg_pending);
+  a_wipe_ks_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_ks_valid && port_ks_valid && !ks_req_valid |->
+      ks_req_wdata == 64'd0 && int'(ks_req_addr) >= int'(job_ks_first) &&
+      int'(ks_req_addr) < int'(job_ks_first) + KS_SCRATCH_WORDS);
+  a_wipe_rs_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_rs_valid && !ks_rs_valid |->
+      ks_rs_data == 32'd0 && !ks_rs_copy &&
+      (setup_rs_valid ? (int'(ks_rs_addr) >= VEC_SETUP_BASE && int'(ks_rs_addr) < NVEC) :
+       (int'(ks_rs_addr) >= int'(job_rs_first) && int'(ks_rs_addr) < int'(job_rs_first) + CTX_VECS)));
+  a_fence_owner_known :
+  assert property (@(posedge clk) disable iff (!rst_n) port_fence |-> fence_owner_valid);
+  a_fence_owner_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_op_valid && port_op_ready && port_op[LOP_FENCE] |-> fence_owner_ready);
+  a_load_reports_after_wipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_done && load_wipe_open |-> wipe_load_done);
+  a_ready_after_wipe :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ready) |-> wipe_table_done);
+  a_setup_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) setup_start |-> !setup_busy);
+  a_job_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> !job_busy);
+  a_wipe_job_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe_valid && wipe_ready |-> ready);
+  a_wipe_done_after_job :
+  assert property (@(posedge clk) disable iff (!rst_n) wipe_done |-> $past(job_busy, 2));
 
   // cover points
+  c_wipe_beside_load :
+  cover property (@(posedge clk) disable iff (!rst_n) wipe_accept && owner == OWNER_LOAD);
+  c_wipe_held_off :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      port_op_valid && !port_op_ready && issuer != ISSUER_ENGINE);
   c_load_abort :
   cover property (@(posedge clk) disable iff (!rst_n) load_done && load_aborted);
   c_zero_request :
@@ -288,14 +390,14 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .zero_ready(zero_ready),
     .zero_done(zero_done),
     .zero_bank(5'(zero_bank)),
-    .svc_op_valid(svc_op_valid),
-    .svc_op_ready(svc_op_ready),
-    .svc_op(512'(svc_op)),
-    .svc_fence(svc_fence),
+    .svc_op_valid(owner_op_valid),
+    .svc_op_ready(owner_op_ready),
+    .svc_op(512'(owner_op)),
+    .svc_fence(engine_fence),
     .svc_prg_valid(svc_prg_valid),
     .svc_prg_ready(svc_prg_ready),
     .svc_prg_desc(64'(svc_prg_desc)),
-    .ks_rs_valid(ks_rs_valid),
+    .ks_rs_valid(zero_rs_busy || load_rs),
     .ks_rs_ready(ks_rs_ready),
     .ks_rs_addr(16'(ks_rs_addr)),
     .ks_rs_data(ks_rs_data),
@@ -314,7 +416,7 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .rd_req_ready(rd_req_ready),
     .rd_req_addr(rd_req_addr),
     .rd_req_words(8'(rd_req_words)),
-    .ks_req_valid(ks_req_valid),
+    .ks_req_valid(zero_ks_busy || load_ks),
     .ks_req_ready(ks_req_ready),
     .ks_req_addr(16'(ks_req_addr)),
     .ks_req_wdata(ks_req_wdata),
@@ -330,5 +432,32 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .zero_with_cram(zero_with_cram),
     .zero_busy(zero_busy),
     .zero_finished(zero_finished),
-    .zero_target(5'(zero_target))
+    .zero_target(5'(zero_target)),
+    .port_op_valid(svc_op_valid),
+    .port_op_ready(svc_op_ready),
+    .port_op(512'(svc_op)),
+    .port_fence(svc_fence),
+    .port_ks_valid(ks_req_valid),
+    .port_rs_valid(ks_rs_valid),
+    .issuer(issuer),
+    .setup_start(setup_start),
+    .setup_busy(setup_busy),
+    .setup_wram_first(16'(setup_wram_first)),
+    .setup_wram_last(16'(setup_wram_last)),
+    .setup_rs_valid(setup_rs_valid),
+    .job_start(job_start),
+    .job_busy(job_busy),
+    .job_wram_first(16'(job_wram_first)),
+    .job_rs_first(16'(job_rs_first)),
+    .job_ks_first(16'(job_ks_first)),
+    .job_ks_valid(job_ks_valid),
+    .job_rs_valid(job_rs_valid),
+    .wipe_table_done(wipe_table_done),
+    .wipe_load_done(wipe_load_done),
+    .load_finished(ld_finish),
+    .wipe_valid(wipe_valid),
+    .wipe_ready(wipe_ready),
+    .wipe_done(wipe_done),
+    .fence_owner_valid(fence_owner_valid),
+    .fence_owner_ready(fence_owner_ready)
 );

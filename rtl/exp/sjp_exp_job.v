@@ -5,7 +5,8 @@
 // scratch area with Garner's formula, and writes the result only after the
 // verify ladder over e gives back the input. An abort is taken at the next
 // product boundary, except in the scratch stage, which always runs to its end
-// so that the scratch words are cleared.
+// so that the scratch words are cleared. A private job then has key setup
+// wipe its vectors and scratch words, and only then reports.
 module sjp_exp_job (
     clk,
     rst_n,
@@ -57,7 +58,10 @@ module sjp_exp_job (
     exp_ks_addr,
     exp_ks_grant,
     exp_ks_rsp_valid,
-    exp_ks_rsp_data
+    exp_ks_rsp_data,
+    exp_wipe_request,
+    exp_wipe_grant,
+    exp_wipe_done
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -132,6 +136,11 @@ module sjp_exp_job (
   input exp_ks_rsp_valid;
   input [63:0] exp_ks_rsp_data;
 
+  // wipe of the context's vectors by key setup
+  output exp_wipe_request;
+  input exp_wipe_grant;
+  input exp_wipe_done;
+
   // job states
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] S_IDLE = 3'd0;
@@ -140,6 +149,8 @@ module sjp_exp_job (
   localparam [STATE_W-1:0] S_PRODUCT = 3'd3;
   localparam [STATE_W-1:0] S_REVERSE_REQ = 3'd4;
   localparam [STATE_W-1:0] S_REVERSE_WAIT = 3'd5;
+  localparam [STATE_W-1:0] S_WIPE_REQ = 3'd6;
+  localparam [STATE_W-1:0] S_WIPE_WAIT = 3'd7;
 
   // forward conversions
   localparam CONV_W = 3;
@@ -184,6 +195,7 @@ module sjp_exp_job (
   reg [CONV_W-1:0] exp_conv;
   reg [REV_W-1:0] exp_rev;
   reg exp_scratch;
+  reg [2:0] exp_held_status;
 
   reg [BANK_W-1:0] exp_bank;
   reg [ADDR_W-1:0] exp_src_r;
@@ -199,6 +211,7 @@ module sjp_exp_job (
   reg [CONV_W-1:0] conv_next;
   reg [REV_W-1:0] rev_next;
   reg scratch_next;
+  reg [2:0] held_status_next;
   reg start_public;
   reg start_crt;
   reg start_verify;
@@ -220,9 +233,10 @@ module sjp_exp_job (
   assign exp_abort = exp_abort_seen || (job_abort && (exp_state != S_IDLE));
   assign exp_rc_stop = exp_abort && !exp_scratch;
 
-  // the scratch stage keeps its requests through an abort
+  // the scratch stage and the wipe keep their requests through an abort
   assign exp_fc_request = (exp_state == S_CONVERT_REQ) && !exp_rc_stop;
   assign exp_rc_request = (exp_state == S_REVERSE_REQ) && !exp_rc_stop;
+  assign exp_wipe_request = (exp_state == S_WIPE_REQ);
 
   // products
   sjp_exp_products #(
@@ -336,6 +350,7 @@ module sjp_exp_job (
     conv_next = exp_conv;
     rev_next = exp_rev;
     scratch_next = exp_scratch;
+    held_status_next = exp_held_status;
     start_public = 1'b0;
     start_crt = 1'b0;
     start_verify = 1'b0;
@@ -453,8 +468,25 @@ module sjp_exp_job (
         end
       end
 
+      S_WIPE_REQ: if (exp_wipe_grant) state_next = S_WIPE_WAIT;
+
+      // The status is final once the wipe starts, so a later abort keeps it.
+      S_WIPE_WAIT: begin
+        if (exp_wipe_done) begin
+          finish = 1'b1;
+          finish_status = exp_held_status;
+        end
+      end
+
       default: state_next = S_IDLE;
     endcase
+
+    // Every private job that got past its issue ends through the wipe.
+    if (finish && exp_private && (exp_state != S_IDLE) && (exp_state != S_WIPE_WAIT)) begin
+      finish = 1'b0;
+      state_next = S_WIPE_REQ;
+      held_status_next = finish_status;
+    end
 
     if (finish) state_next = S_IDLE;
   end
@@ -492,6 +524,7 @@ module sjp_exp_job (
       exp_conv <= CONV_INPUT;
       exp_rev <= REV_RESULT;
       exp_scratch <= 1'b0;
+      exp_held_status <= ST_OK;
       job_done <= 1'b0;
       job_status <= ST_OK;
     end else begin
@@ -499,6 +532,7 @@ module sjp_exp_job (
       exp_conv <= conv_next;
       exp_rev <= rev_next;
       exp_scratch <= scratch_next;
+      exp_held_status <= held_status_next;
       job_done <= finish;
       if (finish) job_status <= finish_status;
 

@@ -3,7 +3,8 @@
 // key store read client. Each converter front end grants one conversion at a
 // time, round-robin across the contexts that ask, holds the owner until the
 // converter's done and routes that done back. The key store front end passes
-// one read per cycle and routes each response to its engine in order. Product
+// one read per cycle and routes each response to its engine in order, and the
+// wipe front end passes one private job's wipe at a time to key setup. Product
 // requests go straight from each engine to the lane arbiter of the context
 // manager.
 module sjp_expctl (
@@ -58,7 +59,11 @@ module sjp_expctl (
     ks_req_addr,
     ks_req_ready,
     ks_rsp_valid,
-    ks_rsp_data
+    ks_rsp_data,
+    wipe_req_valid,
+    wipe_req_ctx,
+    wipe_req_ready,
+    wipe_done
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -133,6 +138,12 @@ module sjp_expctl (
   input ks_rsp_valid;
   input [63:0] ks_rsp_data;
 
+  // wipes of private jobs
+  output reg wipe_req_valid;
+  output reg [CTX_W-1:0] wipe_req_ctx;
+  input wipe_req_ready;
+  input wipe_done;
+
   // engine side of the front ends
   wire [CONTEXTS-1:0] exp_rc_stop;
   wire [CONTEXTS-1:0] exp_fc_request;
@@ -160,6 +171,9 @@ module sjp_expctl (
   wire [CONTEXTS-1:0] exp_rc_sink_ks;
   wire [CONTEXTS-1:0] exp_rc_exact;
   wire [KS_ADDR_W*CONTEXTS-1:0] exp_ks_addr;
+  wire [CONTEXTS-1:0] exp_wipe_request;
+  wire [CONTEXTS-1:0] exp_wipe_grant;
+  wire [CONTEXTS-1:0] exp_wipe_done;
 
   // job engines
   genvar c;
@@ -221,7 +235,10 @@ module sjp_expctl (
           .exp_ks_addr(exp_ks_addr[KS_ADDR_W*c+:KS_ADDR_W]),
           .exp_ks_grant(exp_ks_grant[c]),
           .exp_ks_rsp_valid(exp_ks_rsp_valid[c]),
-          .exp_ks_rsp_data(ks_rsp_data)
+          .exp_ks_rsp_data(ks_rsp_data),
+          .exp_wipe_request(exp_wipe_request[c]),
+          .exp_wipe_grant(exp_wipe_grant[c]),
+          .exp_wipe_done(exp_wipe_done[c])
       );
     end
   endgenerate
@@ -350,6 +367,51 @@ module sjp_expctl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rc_abort <= 1'b0;
     else rc_abort <= rc_busy && !rc_done && exp_rc_stop[rc_owner];
+  end
+
+  // wipe front end
+  reg wipe_busy;
+  reg [CTX_W-1:0] wipe_owner;
+  wire wipe_free = !wipe_busy || wipe_done;
+  wire wipe_grant_valid;
+  wire [CTX_W-1:0] wipe_grant_index;
+  wire [CONTEXTS-1:0] wipe_grant;
+  wire wipe_take = wipe_free && wipe_grant_valid;
+
+  sjp_rr_arbiter #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS),
+      .REQUESTERS(CONTEXTS)
+  ) u_wipe_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(exp_wipe_request),
+      .advance(wipe_take),
+      .grant(wipe_grant),
+      .grant_valid(wipe_grant_valid),
+      .grant_index(wipe_grant_index)
+  );
+
+  assign exp_wipe_grant = wipe_take ? wipe_grant : {CONTEXTS{1'b0}};
+  assign exp_wipe_done = (wipe_busy && wipe_done) ?
+      ({{(CONTEXTS - 1) {1'b0}}, 1'b1} << wipe_owner) : {CONTEXTS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wipe_busy <= 1'b0;
+      wipe_owner <= {CTX_W{1'b0}};
+      wipe_req_valid <= 1'b0;
+      wipe_req_ctx <= {CTX_W{1'b0}};
+    end else if (wipe_take) begin
+      wipe_busy <= 1'b1;
+      wipe_owner <= wipe_grant_index;
+      wipe_req_valid <= 1'b1;
+      wipe_req_ctx <= wipe_grant_index;
+    end else begin
+      if (wipe_done) wipe_busy <= 1'b0;
+      if (wipe_req_ready) wipe_req_valid <= 1'b0;
+    end
   end
 
   // key store front end

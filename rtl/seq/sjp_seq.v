@@ -21,6 +21,7 @@ module sjp_seq (
     svc_op,
     svc_op_ready,
     svc_fence,
+    slot_scrub,
     op_valid,
     op,
     fence_valid,
@@ -69,6 +70,7 @@ module sjp_seq (
   input [LOP_W-1:0] svc_op;
   output svc_op_ready;
   output svc_fence;
+  input [SLOTS-1:0] slot_scrub;
 
   output reg op_valid;
   output reg [LOP_W-1:0] op;
@@ -186,6 +188,7 @@ module sjp_seq (
       .rst_n(rst_n),
       .slot_start(slot_start),
       .slot_desc(slot_desc),
+      .slot_scrub(slot_scrub & ~slot_busy),
       .tree_valid(tree_valid),
       .tree_slot(tree_slot),
       .tree_tag(tree_tag),

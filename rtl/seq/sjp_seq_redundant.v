@@ -12,6 +12,7 @@ module sjp_seq_redundant (
     rst_n,
     slot_start,
     slot_desc,
+    slot_scrub,
     tree_valid,
     tree_slot,
     tree_tag,
@@ -47,6 +48,7 @@ module sjp_seq_redundant (
 
   input [SLOTS-1:0] slot_start;
   input [SLOTS*PRG_W-1:0] slot_desc;
+  input [SLOTS-1:0] slot_scrub;
 
   input tree_valid;
   input [1:0] tree_slot;
@@ -495,6 +497,20 @@ module sjp_seq_redundant (
         if (mul_done && state == R_MUL_M) rc_h <= mul_result_s2;
         if (mul_done && state == R_MUL_Z) rc_z <= mul_result_s2;
         if (mul_done && state == R_MUL_Q) rc_q <= mul_result_s2;
+
+        // the m_r words of a private product, cleared while the slot is held
+        if (slot_scrub[slot_g]) begin
+          rc_x <= 32'd0;
+          rc_y <= 32'd0;
+          rc_x2 <= 32'd0;
+          rc_y2 <= 32'd0;
+          rc_n <= 32'd0;
+          rc_h <= 32'd0;
+          rc_s <= 32'd0;
+          rc_sigma <= 32'd0;
+          rc_z <= 32'd0;
+          rc_q <= 32'd0;
+        end
       end
     end
   endgenerate

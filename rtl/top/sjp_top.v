@@ -119,6 +119,11 @@ module sjp_top #(
   wire                        ks_zero_ready;
   wire [          BANK_W-1:0] ctx_zero_bank;
   wire                        ks_zero_done;
+  wire                        exp_wipe_req_valid;
+  wire [           CTX_W-1:0] exp_wipe_req_ctx;
+  wire                        ks_wipe_ready;
+  wire                        ks_wipe_done;
+  wire [           SLOTS-1:0] ks_slot_scrub;
 
   // context manager to exponentiation controller
   wire [        CONTEXTS-1:0] ctx_job_valid;
@@ -433,7 +438,11 @@ module sjp_top #(
       .ks_req_addr    (kst_req_addr[3*KS_ADDR_W+:KS_ADDR_W]),
       .ks_req_ready   (kst_req_ready[3]),
       .ks_rsp_valid   (kst_rsp_valid[3]),
-      .ks_rsp_data    (kst_rsp_data[192+:64])
+      .ks_rsp_data    (kst_rsp_data[192+:64]),
+      .wipe_req_valid (exp_wipe_req_valid),
+      .wipe_req_ctx   (exp_wipe_req_ctx),
+      .wipe_req_ready (ks_wipe_ready),
+      .wipe_done      (ks_wipe_done)
   );
 
   // key setup and key store
@@ -462,6 +471,11 @@ module sjp_top #(
       .zero_bank      (ctx_zero_bank),
       .zero_ready     (ks_zero_ready),
       .zero_done      (ks_zero_done),
+      .wipe_valid     (exp_wipe_req_valid),
+      .wipe_ctx       (exp_wipe_req_ctx),
+      .wipe_ready     (ks_wipe_ready),
+      .wipe_done      (ks_wipe_done),
+      .slot_scrub     (ks_slot_scrub),
       .svc_prg_valid  (ks_svc_prg_valid),
       .svc_prg_desc   (ks_svc_prg_desc),
       .svc_prg_ready  (seq_svc_prg_ready),
@@ -636,6 +650,7 @@ module sjp_top #(
       .svc_op          (ks_svc_op),
       .svc_op_ready    (seq_svc_op_ready),
       .svc_fence       (seq_svc_fence),
+      .slot_scrub      (ks_slot_scrub),
       .op_valid        (seq_op_valid),
       .op              (seq_op),
       .fence_valid     (lane_fence_valid),

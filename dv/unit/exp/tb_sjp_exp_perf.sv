@@ -114,6 +114,21 @@ module tb_sjp_exp_perf;
   wire svc_op_ready;
   wire svc_fence;
   wire ks_rs_ready;
+
+  // wipe of the job's vectors
+  wire wipe_req_valid;
+  wire [CTX_W-1:0] wipe_req_ctx;
+  wire wipe_busy;
+  wire wipe_req_ready = !wipe_busy;
+  wire wipe_done;
+  wire wipe_op_valid;
+  wire [LOP_W-1:0] wipe_op;
+  wire wipe_rs_valid;
+  wire [RS_W-1:0] wipe_rs_addr;
+  wire wipe_ks_valid;
+  wire [KS_ADDR_W-1:0] wipe_ks_addr;
+  wire [SLOTS-1:0] slot_scrub;
+  wire [31:0] wipe_ctx_full = 32'(wipe_req_ctx);
   wire [LANES-1:0] fc_wr_valid;
   wire [LANES*WADDR_W-1:0] fc_wr_addr;
   wire [LANES*32-1:0] fc_wr_data;
@@ -203,7 +218,47 @@ module tb_sjp_exp_perf;
       .ks_req_addr(ks_req_addr[3*KS_ADDR_W+:KS_ADDR_W]),
       .ks_req_ready(ks_req_ready[3]),
       .ks_rsp_valid(ks_rsp_valid[3]),
-      .ks_rsp_data(ks_rsp_data[192+:64])
+      .ks_rsp_data(ks_rsp_data[192+:64]),
+      .wipe_req_valid(wipe_req_valid),
+      .wipe_req_ctx(wipe_req_ctx),
+      .wipe_req_ready(wipe_req_ready),
+      .wipe_done(wipe_done)
+  );
+
+  // Key setup's wipe engine alone, so that the figure includes the wipe.
+
+  sjp_keysetup_wipe #(
+      .LANES(LANES),
+      .CONTEXTS(CONTEXTS),
+      .MAX_BITS(MAX_BITS)
+  ) u_wipe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wp_start(wipe_req_valid && wipe_req_ready),
+      .wp_wram_first(WADDR_W'(wipe_ctx_full * CTX_VECS * VEC_WORDS)),
+      .wp_wram_last(WADDR_W'((wipe_ctx_full + 1) * CTX_VECS * VEC_WORDS - 1)),
+      .wp_rs_enable(1'b1),
+      .wp_rs_first(RS_W'(wipe_ctx_full * CTX_VECS)),
+      .wp_rs_last(RS_W'((wipe_ctx_full + 1) * CTX_VECS - 1)),
+      .wp_ks_enable(1'b1),
+      .wp_ks_first(KS_ADDR_W'(KS_SCRATCH_BASE + wipe_ctx_full * KS_SCRATCH_WORDS)),
+      .wp_ks_last(KS_ADDR_W'(KS_SCRATCH_BASE + (wipe_ctx_full + 1) * KS_SCRATCH_WORDS - 1)),
+      .wp_slots('0),
+      .wp_busy(wipe_busy),
+      .wp_done(wipe_done),
+      .wp_op_valid(wipe_op_valid),
+      .wp_op(wipe_op),
+      .wp_op_ready(svc_op_ready),
+      .wp_fence(svc_fence),
+      .wp_rs_valid(wipe_rs_valid),
+      .wp_rs_addr(wipe_rs_addr),
+      .wp_rs_ready(ks_rs_ready),
+      .wp_ks_valid(wipe_ks_valid),
+      .wp_ks_addr(wipe_ks_addr),
+      .wp_ks_ready(ks_req_ready[0] && !tb_ks_valid),
+      .slot_hold(),
+      .slot_grant('0),
+      .slot_scrub(slot_scrub)
   );
 
   assign fc_req_valid[1] = 1'b0;
@@ -248,10 +303,11 @@ module tb_sjp_exp_perf;
       .svc_prg_desc('0),
       .svc_prg_ready(svc_prg_ready),
       .svc_prg_done(svc_prg_done),
-      .svc_op_valid(1'b0),
-      .svc_op('0),
+      .svc_op_valid(wipe_op_valid),
+      .svc_op(wipe_op),
       .svc_op_ready(svc_op_ready),
       .svc_fence(svc_fence),
+      .slot_scrub(slot_scrub),
       .op_valid(op_valid),
       .op(op),
       .fence_valid(fence_valid),
@@ -266,8 +322,8 @@ module tb_sjp_exp_perf;
       .fc_rs_addr(fc_rs_addr),
       .fc_rs_data(fc_rs_data),
       .fc_rs_ready(fc_rs_ready),
-      .ks_rs_valid(1'b0),
-      .ks_rs_addr('0),
+      .ks_rs_valid(wipe_rs_valid),
+      .ks_rs_addr(wipe_rs_addr),
       .ks_rs_data('0),
       .ks_rs_ready(ks_rs_ready)
   );
@@ -404,10 +460,10 @@ module tb_sjp_exp_perf;
       .ks_rsp_data(ks_rsp_data)
   );
 
-  assign ks_req_valid[0] = tb_ks_valid;
+  assign ks_req_valid[0] = tb_ks_valid || wipe_ks_valid;
   assign ks_req_write[0] = 1'b1;
-  assign ks_req_addr[0+:KS_ADDR_W] = tb_ks_addr;
-  assign ks_req_wdata[0+:64] = '1;
+  assign ks_req_addr[0+:KS_ADDR_W] = tb_ks_valid ? tb_ks_addr : wipe_ks_addr;
+  assign ks_req_wdata[0+:64] = tb_ks_valid ? '1 : '0;
   assign ks_req_write[3] = 1'b0;
   assign ks_req_wdata[192+:64] = '0;
 

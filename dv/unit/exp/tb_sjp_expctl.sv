@@ -131,6 +131,9 @@ module tb_sjp_expctl;
     bit verify_seen;
     bit verify_failed;
     int verify_done_cycle;
+    int wipes;
+    bit wiped;
+    int work_cycle;
   endclass
 
   // banks
@@ -225,6 +228,10 @@ module tb_sjp_expctl;
   logic ks_req_ready;
   logic ks_rsp_valid;
   logic [63:0] ks_rsp_data;
+  logic wipe_req_valid;
+  logic [CTX_W-1:0] wipe_req_ctx;
+  logic wipe_req_ready;
+  logic wipe_done;
 
   sjp_expctl #(
       .LANES(LANES),
@@ -282,7 +289,11 @@ module tb_sjp_expctl;
       .ks_req_addr(ks_req_addr),
       .ks_req_ready(ks_req_ready),
       .ks_rsp_valid(ks_rsp_valid),
-      .ks_rsp_data(ks_rsp_data)
+      .ks_rsp_data(ks_rsp_data),
+      .wipe_req_valid(wipe_req_valid),
+      .wipe_req_ctx(wipe_req_ctx),
+      .wipe_req_ready(wipe_req_ready),
+      .wipe_done(wipe_done)
   );
 
   initial clk = 1'b0;
@@ -655,6 +666,9 @@ module tb_sjp_expctl;
   int rc_index;
   int ks_due[$];
   int ks_due_address[$];
+  bit wipe_active;
+  int wipe_left;
+  exp_job wipe_job;
 
   bit [CONTEXTS-1:0] abort_driven;
   int abort_age[CONTEXTS];
@@ -801,7 +815,11 @@ module tb_sjp_expctl;
     if (job.op == OP_RSA_PRIVATE && bank_private[job.bank]) want = crt_reference(job.x, job.bank);
     else want = power(job.x, job.e, bank_n[job.bank]);
     if (job.op == OP_RSA_PRIVATE && !bank_private[job.bank]) expected = ST_NO_KEY;
-    else if (job.aborted) expected = ST_ABORTED;
+    // A private job's status is final when its wipe starts, after its last
+    // work, so an abort from then on may leave it as it was.
+    else if (job.aborted && !(status != ST_ABORTED && job.op == OP_RSA_PRIVATE &&
+                              job.abort_cycle >= job.work_cycle))
+      expected = ST_ABORTED;
     else if (job.fc_error || job.fc_error_at == 0) expected = ST_BUS_ERROR;
     else if (job.x >= bank_n[job.bank]) expected = ST_INPUT_RANGE;
     else if (job.fc_error_at > 0) expected = ST_BUS_ERROR;
@@ -854,8 +872,20 @@ module tb_sjp_expctl;
         error($sformatf("%s: result %h, expected %h", tag, job.result, want));
         return;
       end
-    end else if (job.result_written && !job.rc_error) begin
+    end else if (job.result_written && !job.rc_error &&
+                 !(expected == ST_ABORTED && job.abort_cycle > job.rc_done_cycle)) begin
       error($sformatf("%s: result written with status %0d", tag, status));
+      return;
+    end
+
+    // a private job reports only after its wipe, and a public one never asks
+    if (job.op == OP_RSA_PRIVATE && bank_private[job.bank]) begin
+      if (job.wipes != 1 || !job.wiped) begin
+        error($sformatf("%s: %0d wipes, done %0d", tag, job.wipes, job.wiped));
+        return;
+      end
+    end else if (job.wipes != 0) begin
+      error($sformatf("%s: wipe of a job that used no private key", tag));
       return;
     end
     if (expected == ST_ABORTED && job.rc_seen && job.abort_cycle >= job.rc_accept_cycle &&
@@ -1060,6 +1090,7 @@ module tb_sjp_expctl;
         if (done_fail[c].size() != 0) begin
           prod_done[c] = 1'b1;
           prod_fail[c] = done_fail[c].pop_front();
+          if (ctx_job[c] != null) ctx_job[c].work_cycle = cycle;
         end
       end
 
@@ -1091,6 +1122,7 @@ module tb_sjp_expctl;
       forward_converter();
       reverse_converter();
       key_store();
+      wipe_model();
     end
   end
 
@@ -1316,6 +1348,7 @@ module tb_sjp_expctl;
         int   half;
         fc_active = 0;
         fc_done = 1'b1;
+        fc_job.work_cycle = cycle;
         half = int'(fc_job.words) * 32;
         case (fc_index)
           1: value = fc_job.x & ((num_t'(1) << half) - 1);
@@ -1406,6 +1439,39 @@ module tb_sjp_expctl;
     end
   endtask
 
+  // Key setup's wipe of a private job's vectors, one at a time. A job asks
+  // only once every product and conversion of it is over.
+  task automatic wipe_model();
+    wipe_done = 1'b0;
+    if (wipe_active) begin
+      wipe_left--;
+      if (wipe_left <= 0) begin
+        wipe_active = 0;
+        wipe_done   = 1'b1;
+        if (wipe_job != null) wipe_job.wiped = 1;
+      end
+    end
+    wipe_req_ready = !wipe_active && ($urandom_range(1, 100) <= ready_percent);
+    if (wipe_req_valid && wipe_req_ready) begin
+      exp_job job;
+      job = ctx_job[wipe_req_ctx];
+      if (job == null || job.op != OP_RSA_PRIVATE || !bank_private[job.bank]) begin
+        error($sformatf("ctx %0d: wipe without a private job", wipe_req_ctx));
+      end else begin
+        for (int s = 0; s < JOB_SLOTS; s++)
+        if (slot[s].busy && slot[s].job == job)
+          error($sformatf("job %0d: wipe with a product in slot %0d", job.id, s));
+        if ((fc_active && fc_job == job) || (rc_active && rc_job == job) ||
+            done_fail[job.ctx].size() != 0)
+          error($sformatf("job %0d: wipe with a conversion or a done outstanding", job.id));
+        job.wipes++;
+      end
+      wipe_active = 1;
+      wipe_job = job;
+      wipe_left = $urandom_range(fc_latency_min, fc_latency_max);
+    end
+  endtask
+
   // Reverse conversions: for a private job a_q exactly and h modulo p into
   // the scratch area, then the result.
   task automatic reverse_converter();
@@ -1421,7 +1487,8 @@ module tb_sjp_expctl;
       rc_left--;
       if (rc_left <= 0) begin
         rc_active = 0;
-        rc_done   = 1'b1;
+        rc_done = 1'b1;
+        rc_job.work_cycle = cycle;
         if (!vec_valid[rc_vec]) error($sformatf("job %0d: rc of an unwritten vector", rc_job.id));
         if (rc_index == 2) begin
           rc_job.rc_done_cycle = cycle;
@@ -1785,6 +1852,9 @@ module tb_sjp_expctl;
     ks_req_ready = 1'b0;
     ks_rsp_valid = 1'b0;
     ks_rsp_data = '0;
+    wipe_req_ready = 1'b0;
+    wipe_done = 1'b0;
+    wipe_active = 0;
     prev_hold = '0;
     latency_by_index = 0;
     grant_age = 0;

@@ -57,6 +57,11 @@ module tb_sjp_keysetup;
   logic [BANK_W-1:0] zero_bank = '0;
   wire zero_ready;
   wire zero_done;
+  logic wipe_valid = 1'b0;
+  logic [CTX_W-1:0] wipe_ctx = '0;
+  wire wipe_ready;
+  wire wipe_done;
+  wire [SLOTS-1:0] slot_scrub;
 
   wire svc_prg_valid;
   wire [PRG_W-1:0] svc_prg_desc;
@@ -163,6 +168,11 @@ module tb_sjp_keysetup;
       .zero_bank(zero_bank),
       .zero_ready(zero_ready),
       .zero_done(zero_done),
+      .wipe_valid(wipe_valid),
+      .wipe_ctx(wipe_ctx),
+      .wipe_ready(wipe_ready),
+      .wipe_done(wipe_done),
+      .slot_scrub(slot_scrub),
       .svc_prg_valid(svc_prg_valid),
       .svc_prg_desc(svc_prg_desc),
       .svc_prg_ready(svc_prg_ready),
@@ -252,6 +262,7 @@ module tb_sjp_keysetup;
       .svc_op(svc_op),
       .svc_op_ready(svc_op_ready),
       .svc_fence(svc_fence),
+      .slot_scrub(slot_scrub),
       .op_valid(op_valid),
       .op(op),
       .fence_valid(fence_valid),
@@ -428,6 +439,57 @@ module tb_sjp_keysetup;
       end
     end
   endgenerate
+
+  // working RAM, both copies of every lane
+  bit [31:0] wram_image[LANES][2][WRAM_DEPTH];
+  bit wram_snap = 1'b0;
+
+  generate
+    for (lane_g = 0; lane_g < LANES; lane_g = lane_g + 1) begin : g_wram_backdoor
+      always @(negedge clk) begin
+        if (wram_snap) begin
+          for (int a = 0; a < WRAM_DEPTH; a++) begin
+            wram_image[lane_g][0][a] = dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy0.g_model.ram_array[a];
+            wram_image[lane_g][1][a] = dut_lanes.g_lane[lane_g].u_lane.u_wram.u_copy1.g_model.ram_array[a];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  task automatic snap_wram();
+    @(posedge clk);
+    wram_snap = 1'b1;
+    @(negedge clk);
+    #1;
+    wram_snap = 1'b0;
+  endtask
+
+  // Every working RAM word in [first, last] of every lane, and every
+  // redundant-store entry in [rs_first, rs_last], must be zero.
+  task automatic check_wram_zero(string what, int first, int last, int rs_first = 0,
+                                 int rs_last = -1);
+    int bad = 0;
+    snap_wram();
+    for (int l = 0; l < LANES; l++)
+      for (int copy = 0; copy < 2; copy++)
+        for (int a = first; a <= last; a++) if (wram_image[l][copy][a] != 0) bad++;
+    for (int r = rs_first; r <= rs_last; r++) if (rs_word(r) != 0) bad++;
+    check(bad == 0, $sformatf("%s: %0d working words not zero", what, bad));
+  endtask
+
+  // after a load: the setup vectors, the service slot's temporaries and
+  // the m_r words of its script
+  task automatic check_setup_wiped(string what);
+    check_wram_zero({what, ", setup vectors"},
+                    (VEC_SLOT_BASE + SERVICE_SLOT * SLOT_VECS) * VEC_WORDS, NVEC * VEC_WORDS - 1,
+                    VEC_SETUP_BASE, NVEC - 1);
+    check(
+        dut_seq.u_redundant.g_slot[SERVICE_SLOT].rc_h == 0 &&
+          dut_seq.u_redundant.g_slot[SERVICE_SLOT].rc_z == 0 &&
+          dut_seq.u_redundant.g_slot[SERVICE_SLOT].rc_n == 0,
+        {what, ": m_r words of the service slot not cleared"});
+  endtask
 
   task automatic snap_cram();
     @(posedge clk);
@@ -794,6 +856,7 @@ module tb_sjp_keysetup;
   // products on every job slot, to load the lanes while a key loads
   bit jobs_on = 1'b0;
   int jobs_done = 0;
+  int job_vector_base = 0;
 
   function automatic bit [PRG_W-1:0] job_descriptor(int slot);
     bit [PRG_W-1:0] d = '0;
@@ -802,7 +865,7 @@ module tb_sjp_keysetup;
     d[PRG_BANK+:BANK_W] = BANK_W'(3);
     d[PRG_X_SRC+:2] = SRC_ONE;
     d[PRG_Y_SRC+:2] = SRC_ONE;
-    d[PRG_Z+:VEC_W] = VEC_W'(slot);
+    d[PRG_Z+:VEC_W] = VEC_W'(job_vector_base + slot);
     return d;
   endfunction
 
@@ -979,6 +1042,80 @@ module tb_sjp_keysetup;
     cycles = int'(cycle - start);
     load_abort = 1'b0;
     @(negedge clk);
+    check_setup_wiped($sformatf("load into bank %0d", bank));
+  endtask
+
+  // A wipe as the exponentiation controller asks for it at a job's end.
+  task automatic run_wipe(int ctx, output int cycles);
+    longint start;
+    bit taken;
+    @(negedge clk);
+    wipe_valid = 1'b1;
+    wipe_ctx = CTX_W'(ctx);
+    start = cycle;
+    do begin
+      #1;
+      taken = wipe_ready;
+      @(negedge clk);
+      if (cycle - start > LoadLimit) $fatal(1, "ctx %0d: wipe not accepted", ctx);
+    end while (!taken);
+    wipe_valid = 1'b0;
+    while (!wipe_done) begin
+      @(negedge clk);
+      if (cycle - start > LoadLimit) $fatal(1, "ctx %0d: wipe not done", ctx);
+    end
+    cycles = int'(cycle - start);
+    @(negedge clk);
+  endtask
+
+  // context vectors, their redundant entries and the key store scratch area
+  task automatic check_context_wiped(int ctx, string what);
+    int bad = 0;
+    check_wram_zero(what, ctx * CTX_VECS * VEC_WORDS, (ctx + 1) * CTX_VECS * VEC_WORDS - 1,
+                    ctx * CTX_VECS, (ctx + 1) * CTX_VECS - 1);
+    for (int w = 0; w < KS_SCRATCH_WORDS; w++)
+      if (ks_word(KS_SCRATCH_BASE + ctx * KS_SCRATCH_WORDS + w) != 0) bad++;
+    check(bad == 0, $sformatf("%s: %0d scratch words not zero", what, bad));
+  endtask
+
+  // Products fill a context's vectors, then the wipe clears them, first
+  // while products of another context keep every job slot busy, then on
+  // idle lanes.
+  task automatic wipe_tests();
+    int cycles;
+    int products_before;
+    job_vector_base = CTX_VECS;
+    jobs_on = 1'b1;
+    repeat (400) @(negedge clk);
+    jobs_on = 1'b0;
+    while (dut_seq.slot_busy[JOB_SLOTS-1:0] != '0) @(negedge clk);
+    check_wram_nonzero(CTX_VECS * VEC_WORDS, "products into context 1");
+    for (int w = 0; w < KS_SCRATCH_WORDS; w++)
+      dut_store.u_ram.g_model.ram_array[KS_SCRATCH_BASE+KS_SCRATCH_WORDS+w] = 64'h5a5a;
+
+    job_vector_base = 0;
+    jobs_on = 1'b1;
+    repeat (100) @(negedge clk);
+    products_before = jobs_done;
+    run_wipe(1, cycles);
+    $display("MEASURE wipe_beside_jobs_cycles=%0d", cycles);
+    check(jobs_done > products_before, "products ran beside the wipe");
+    check_context_wiped(1, "wipe beside jobs");
+    jobs_on = 1'b0;
+    while (dut_seq.slot_busy[JOB_SLOTS-1:0] != '0) @(negedge clk);
+
+    run_wipe(0, cycles);
+    $display("MEASURE wipe_cycles=%0d", cycles);
+    check_context_wiped(0, "wipe on idle lanes");
+  endtask
+
+  // at least one word of the vector at word address first is not zero
+  task automatic check_wram_nonzero(int first, string what);
+    int found = 0;
+    snap_wram();
+    for (int l = 0; l < LANES; l++)
+      for (int a = first; a < first + VEC_WORDS; a++) if (wram_image[l][0][a] != 0) found++;
+    check(found != 0, {what, ": nothing written"});
   endtask
 
   task automatic run_zero(int bank);
@@ -1606,6 +1743,7 @@ module tb_sjp_keysetup;
     $display("MEASURE table_build_cycles=%0d", cycle - reset_end);
     check_tables();
     check(conversions == 0, "no conversion before ready");
+    check_wram_zero("after reset", 0, WRAM_DEPTH - 1, 0, RS_BANK_BASE - 1);
     if ($test$plusargs("private")) private_tests();
 
     // a good public key
@@ -1636,6 +1774,7 @@ module tb_sjp_keysetup;
     repeat (500) @(negedge clk);
     run_zero(4);
     check_bank_zero(4, "zeroize after load beside jobs");
+    wipe_tests();
 
     // R2 off by one fails the round trip
     bad_r2 = key_r2 + 1;

@@ -84,6 +84,7 @@ module tb_sjp_seq;
       .svc_op(svc_op),
       .svc_op_ready(svc_op_ready),
       .svc_fence(svc_fence),
+      .slot_scrub('0),
       .op_valid(op_valid),
       .op(op),
       .fence_valid(fence_valid),

@@ -149,14 +149,16 @@ the block's specified figures.
 | busy context's job rate while two other contexts load and commit 2,048-bit keys (one public, one private), share of its unloaded rate | large | 0.98 or more | 0.5 | test `top_large_two_loaders` |
 | the same | small | 0.98 or more | 0.5 | test `top_small_two_loaders` |
 | busy context's product rate while another context's load and job are aborted, share of its unloaded rate | large | 0.99 or more | 0.5 | test `top_large_abort_neighbours` |
-| key setup of a 2,048-bit private key, no other traffic | large | 7,692 | | test `keys_private_large` |
-| key setup of a 2,048-bit public key, no other traffic | large | 3,520 | | test `keys_large` |
+| key setup of a 2,048-bit private key, no other traffic | large | 7,867 | | test `keys_private_large` |
+| key setup of a 2,048-bit public key, no other traffic | large | 3,695 | | test `keys_large` |
+| clear of a private job's vectors, no other traffic | large | 136 | | test `keys_large` |
+| clear of a private job's vectors, every job slot running products | large | 314 | | test `keys_large` |
 | 2,048-bit product, ladder of two dependent products per step | large | 315 | | test `seq_large` |
 | 2,048-bit product, dependent chain in one slot | large | 349 | | test `seq_large` |
 | 1,024-bit product, four independent streams over three job slots | large | 91 | | test `seq_large` |
 | 1,024-bit product (class 4), independent products | small | 325 | | test `seq_small` |
-| table build after reset | large | 50,077 | | test `keys_large` |
-| table build after reset | small | 59,209 | | test `keys_small` |
+| table build and working memory clear after reset | large | 50,623 | | test `keys_large` |
+| table build and working memory clear after reset | small | 59,761 | | test `keys_small` |
 
 ## Synthesis
 
@@ -197,10 +199,14 @@ TOP=<module>`.
 Each line names a missed target, a failing test kept in the suite (also
 listed in `dv/known_failures.list`), or a feature not yet built.
 
-- Neither zeroization nor reset clears the setup and job vectors in
-  working RAM, so residues of a private key's setup and of a private job's
-  ladders stay there until they are overwritten (case 28 of
-  `doc/design_review.rst`). No port reads that RAM.
+- Some residues of private keys are not cleared (case 28 of
+  `doc/design_review.rst`). Reset, every key load and every private job
+  clear their working vectors, redundant store entries and key store
+  scratch words, but the temporaries and redundant script words of the
+  three job slots, the lanes' per-slot accumulators and constant
+  registers, and the internal RAMs of both converters (digits of `a_q` and
+  `h` after a private job) keep the last values until they are
+  overwritten. No port reads them.
 - No layout has been run. Hold fails at the SRAM macro inputs in the
   synthesis timing (9,868 endpoints, -0.316 ns at the fast corner), which
   is left to hold repair after clock-tree synthesis. The worst setup
