@@ -213,6 +213,7 @@ module tb_sjp_top;
       "abort_waiting": test_abort_waiting();
       "abort_running": test_abort_running();
       "abort_load": test_abort_load();
+      "abort_after_load": test_abort_after_load();
       "reset_mid_traffic": test_reset_mid_traffic();
       "random": test_random();
       "perf_product_2048": test_perf_product_2048();
@@ -278,6 +279,7 @@ module tb_sjp_top;
         "abort_waiting",
         "abort_running",
         "abort_load",
+        "abort_after_load",
         "reset_mid_traffic",
         "random",
         "load_commit_order",

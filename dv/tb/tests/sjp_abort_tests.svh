@@ -1,4 +1,4 @@
-// Abort tests with a full completion queue, busy neighbours and random traffic, included into tb_sjp_top
+// Abort tests of loads, a full completion queue, busy neighbours and random traffic, included into tb_sjp_top
 
 localparam int ABORT_START_LIMIT = 400_000;
 
@@ -39,6 +39,118 @@ function automatic int aborted_words_wrong(sjp_cmd cmd);
   end
   return wrong;
 endfunction
+
+// Abort in mid-load, after the blob is fetched, with a commit and a job queued behind
+task automatic test_abort_load();
+  sjp_key old_key = env.key_of(1024);
+  sjp_key new_key = env.keys[env.keys.size()-1];
+  int c = $urandom % CONTEXTS;
+  sjp_context_state saved;
+  sjp_cmd load;
+  sjp_cmd commit;
+  sjp_cmd job;
+  sjp_cmd after;
+  logic [31:0] bank;
+  int slot;
+  int waited = 0;
+  int keystore_words;
+  int cram_words;
+  int cram_lanes;
+  env.wait_ready(READY_LIMIT);
+  env.load_and_commit(c, old_key);
+  env.drain(DRAIN_LONG, "old key");
+  saved = env.ctx_state[c].copy();
+  slot  = int'(saved.shadow_pointer);
+
+  load = env.make_load(c, new_key);
+  commit = env.make_commit(c);
+  job = env.make_job(c, new_key.sig[1], new_key.words());
+  env.mem.watch_reads(load.src, new_key.blob_words());
+  env.push_expect_ok(load);
+  env.push_expect_ok(commit);
+  env.push_expect_ok(job);
+
+  // The last blob beat leaves key setup thousands of cycles of lane work,
+  // so the abort written after this BANK read meets the load running.
+  while (env.mem.read_watch_beats < new_key.blob_words() && waited < ABORT_START_LIMIT) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (env.mem.read_watch_beats < new_key.blob_words())
+    tb_error($sformatf(
+             "abort_load: %0d of %0d blob words fetched in %0d cycles",
+             env.mem.read_watch_beats,
+             new_key.blob_words(),
+             ABORT_START_LIMIT
+             ));
+  env.host.read(REG_BANK_STATE + 12'(4 * c), bank);
+  if (slot_state(bank, slot) != BANK_LOADING)
+    tb_error($sformatf("abort_load: BANK[%0d] reads 0x%03x before the abort, slot %0d not LOADING",
+                       c, bank[8:0], slot));
+
+  // the slot must hold part of the key before the abort, or the zero check proves nothing
+  probe_bank(2 * c + slot, keystore_words, cram_words, cram_lanes);
+  $display("abort_load: slot %0d holds %0d key store words and %0d constant words in mid-load",
+           slot, keystore_words, cram_words);
+  if (keystore_words + cram_words == 0)
+    tb_error("backdoor probe sees nothing of the loading key, so the zero check is void");
+  env.host.write_ok(REG_ABORT, 32'(c));
+  load.status_mask = 8'(1 << ST_ABORTED);
+  commit.status_mask = 8'(1 << ST_ABORTED);
+  job.status_mask = 8'(1 << ST_ABORTED);
+  job.check_result = 0;
+  env.ctx_state[c] = saved;
+
+  // the slot is EMPTY by the time the load completes
+  env.drain_until(load, DRAIN_LONG, "aborted load");
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), saved.bank_word(),
+                "old key ACTIVE and the aborted slot EMPTY at the load's completion");
+  check_bank_zero(2 * c + slot, "aborted load");
+
+  after = env.make_job(c, old_key.sig[0], old_key.words());
+  env.push_expect_ok(after);
+  env.drain(DRAIN_LONG, "abort_load");
+  if (after.observed_status != ST_OK || env.mem.read_big(after.dst, old_key.words()) != old_key.em[0])
+    tb_error("job after the aborted load did not run on the old key");
+endtask
+
+// Abort after a load has finished, while its completion waits behind a long job of its context
+task automatic test_abort_after_load();
+  sjp_key old_key = long_key();
+  sjp_key new_key = env.key_of(1024);
+  int c = 1 % CONTEXTS;
+  sjp_cmd running;
+  sjp_cmd load;
+  sjp_cmd after;
+  env.wait_ready(READY_LIMIT);
+  env.load_and_commit(c, old_key);
+  env.drain(DRAIN_LONG, "old key");
+
+  running = abort_job(c, old_key);
+  env.mem.watch_reads(running.src, running.words);
+  env.push_expect_ok(running);
+  env.wait_operand_read(running, ABORT_START_LIMIT, "abort_after_load");
+  load = env.make_load(c, new_key);
+  env.push_expect_ok(load);
+  wait_bank(c, env.ctx_state[c].bank_word(), DRAIN_LONG, "new key READY beside the running job");
+  expect_no_completion("job still running when the load has finished");
+
+  env.host.write_ok(REG_ABORT, 32'(c));
+  running.status_mask  = 8'(1 << ST_ABORTED);
+  running.check_result = 0;
+  env.drain_until(load, DRAIN_LONG, "aborted job and the finished load");
+  env.check_reg(REG_BANK_STATE + 12'(4 * c), env.ctx_state[c].bank_word(),
+                "READY slot kept through the abort");
+
+  // the kept key commits and signs
+  env.push_expect_ok(env.make_commit(c));
+  after = env.make_job(c, new_key.sig[1], new_key.words());
+  env.push_expect_ok(after);
+  env.drain(DRAIN_LONG, "abort_after_load");
+  if (after.observed_status != ST_OK || env.mem.read_big(after.dst, new_key.words()) != new_key.em[1])
+    tb_error("job after the commit did not run on the kept key");
+  env.check_bank(c, 50_000, "new key ACTIVE, old slot zeroized");
+endtask
 
 // Abort with the completion queue full
 task automatic test_abort_cpl_full();

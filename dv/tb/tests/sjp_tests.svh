@@ -637,60 +637,6 @@ task automatic test_abort_running();
     tb_error("job after the abort differs from the vector's EM");
 endtask
 
-// Abort during KEY_LOAD with a key ACTIVE
-task automatic test_abort_load();
-  sjp_key old_key = env.key_of(1024);
-  sjp_key new_key = env.keys[env.keys.size()-1];
-  int c = $urandom % CONTEXTS;
-  sjp_cmd load;
-  sjp_cmd commit;
-  sjp_cmd job;
-  sjp_cmd probe;
-  bit pointer;
-  env.wait_ready(READY_LIMIT);
-  env.load_and_commit(c, old_key);
-  env.drain(DRAIN_LONG);
-  pointer = env.ctx_state[c].shadow_pointer;
-
-  load = env.make_load(c, new_key);
-  commit = env.make_commit(c);
-  job = env.make_job(c, new_key.sig[1], new_key.words());
-  env.push_expect_ok(load);
-  env.push_expect_ok(commit);
-  env.push_expect_ok(job);
-  wait_cycles(400 + $urandom % 2000);
-  env.host.write_ok(REG_ABORT, 32'(c));
-  load.status_mask = 8'(1 << ST_OK) | 8'(1 << ST_ABORTED);
-  commit.status_mask = 8'(1 << ST_OK) | 8'(1 << ST_ABORTED);
-  job.status_mask = 8'(1 << ST_OK) | 8'(1 << ST_ABORTED) | 8'(1 << ST_INPUT_RANGE);
-  job.check_result = 0;
-  env.drain(DRAIN_LONG);
-
-  if (commit.observed_status == ST_OK && load.observed_status != ST_OK)
-    tb_error("commit swapped although its load did not finish");
-  if (job.observed_status == ST_OK && commit.observed_status != ST_OK)
-    tb_error("job after an aborted commit completed OK on the old key with a new-size operand");
-  if (job.observed_status == ST_OK && env.mem.read_big(job.dst, new_key.words()) != new_key.em[1])
-    tb_error("job after the swap did not use the new key");
-
-  // rebuild the model from what was observed, then probe the bank
-  env.ctx_state[c] = new();
-  if (commit.observed_status == ST_OK) begin
-    env.ctx_state[c].active = new_key;
-    env.ctx_state[c].shadow_pointer = !pointer;
-  end else begin
-    env.ctx_state[c].active = old_key;
-    env.ctx_state[c].shadow_pointer = pointer;
-    if (load.observed_status == ST_OK) env.ctx_state[c].staged = new_key;
-  end
-  env.check_bank(c, 50_000, "after abort during load");
-  probe = env.make_job(c, 3, env.ctx_state[c].active.words());
-  env.push_expect_ok(probe);
-  env.load_and_commit(c, old_key);
-  env.push_expect_ok(env.make_job(c, old_key.sig[0], 16));
-  env.drain(DRAIN_LONG);
-endtask
-
 // Random traffic
 
 // Operand of a random job on the key the model holds ACTIVE, or on fallback
