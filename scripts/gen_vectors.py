@@ -13,6 +13,7 @@ from cryptography.hazmat.primitives.asymmetric import padding, rsa
 SIZES = [1024, 1536, 2048, 2560, 3072, 3584, 4096]
 BUILDS = {"large": (32, 4096), "small": (8, 2048)}
 E = 65537
+E_ALL_ONES = 2**64 - 1
 
 
 def is_probable_prime(n, rng):
@@ -172,10 +173,14 @@ def main():
         p, q = seeded_primes(bits, E, seed)
         write_case(os.path.join(args.out, "rsa_%d.txt" % bits), bits, p, q, E, seed, moduli)
 
-        # corner keys: N at the top of the size, and e = 3 and e all ones
+        # corner keys: N at the top of the size with e = 65537 and with e all
+        # ones, and e = 3 and e all ones on seeded primes
         p, q = top_primes(bits, E)
         write_case(os.path.join(args.out, "rsa_top_%d.txt" % bits), bits, p, q, E, seed, moduli)
-        for name, e in (("e3", 3), ("emax", 2**64 - 1)):
+        p, q = top_primes(bits, E_ALL_ONES)
+        write_case(os.path.join(args.out, "rsa_top_emax_%d.txt" % bits), bits, p, q, E_ALL_ONES,
+                   seed, moduli)
+        for name, e in (("e3", 3), ("emax", E_ALL_ONES)):
             if bits in (1024, 2048):
                 seed = 0x534B0000 + bits + e.bit_length()
                 p, q = seeded_primes(bits, e, seed)

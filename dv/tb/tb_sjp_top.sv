@@ -185,6 +185,7 @@ module tb_sjp_top;
   `include "tests/sjp_private_tests.svh"
   `include "tests/sjp_bank_tests.svh"
   `include "tests/sjp_abort_tests.svh"
+  `include "tests/sjp_corner_tests.svh"
 
   task automatic run_test(string name);
     int errors_before = error_count;
@@ -243,6 +244,7 @@ module tb_sjp_top;
       "abort_cpl_full": test_abort_cpl_full();
       "abort_neighbours": test_abort_neighbours();
       "random_abort": test_random_abort();
+      "private_corner_sizes": test_private_corner_sizes();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     env.sb.report_left();
