@@ -121,6 +121,141 @@ module tb_sjp_top;
     end
   end
 
+  // Backdoor layout of the working RAM, the redundant store and the key store scratch
+  localparam int VEC_WORDS = 2 * ROWS;
+  localparam int CTX_VECS = 11;
+  localparam int SLOT_VECS = 3;
+  localparam int SETUP_VECS = 12;
+  localparam int SLOTS = 4;
+  localparam int VEC_SLOT_BASE = CONTEXTS * CTX_VECS;
+  localparam int VEC_SETUP_BASE = VEC_SLOT_BASE + SLOTS * SLOT_VECS;
+  localparam int NVEC = VEC_SETUP_BASE + SETUP_VECS;
+  localparam int WRAM_DEPTH = 2048;
+  localparam int RS_DEPTH = (LANES >= 32) ? 1024 : 256;
+  localparam int KS_SCRATCH_BASE = 2 * CONTEXTS * KS_BANK_WORDS;
+  localparam int KS_SCRATCH_WORDS = MAX_BITS / 64 + 2;
+  localparam int KS_DEPTH = KS_SCRATCH_BASE + CONTEXTS * KS_SCRATCH_WORDS + MAX_BITS / 128 + 1;
+  localparam int RESIDUE_KINDS = 9;
+
+  int wram_probe_low = -1;
+  int wram_probe_high = 0;
+  int wram_nonzero[LANES];
+
+  // Each lane counts the words of the probed range that are non-zero in either copy
+  for (genvar l = 0; l < LANES; l++) begin : g_wram_probe
+    always @(negedge clk) begin
+      if (wram_probe_low >= 0) begin
+        int count;
+        count = 0;
+        for (int a = wram_probe_low; a < wram_probe_high; a++)
+        if (dut.u_lane_array.g_lane[l].u_lane.u_wram.u_copy0.g_model.ram_array[a] !== '0 ||
+            dut.u_lane_array.g_lane[l].u_lane.u_wram.u_copy1.g_model.ram_array[a] !== '0)
+          count++;
+        wram_nonzero[l] = count;
+      end
+    end
+  end
+
+  // Non-zero words of working RAM [low, high) summed over the lanes
+  task automatic wram_count(int low, int high, output int words);
+    foreach (wram_nonzero[l]) wram_nonzero[l] = -1;
+    wram_probe_high = high;
+    wram_probe_low  = low;
+    @(negedge clk);
+    @(negedge clk);
+    wram_probe_low = -1;
+    words = 0;
+    foreach (wram_nonzero[l]) words += (wram_nonzero[l] < 0) ? 1 : wram_nonzero[l];
+  endtask
+
+  task automatic wram_nonzero_all(output int words);
+    wram_count(0, WRAM_DEPTH, words);
+  endtask
+
+  function automatic int rs_nonzero_words(int low, int high);
+    int count = 0;
+    for (int r = low; r < high; r++)
+    if (dut.u_seq.u_redundant.u_store.g_model.ram_array[r] !== '0) count++;
+    return count;
+  endfunction
+
+  function automatic int keystore_range_nonzero(int low, int high);
+    int count = 0;
+    for (int w = low; w < high; w++)
+    if (dut.u_keystore.u_ram.g_model.ram_array[w] !== '0) count++;
+    return count;
+  endfunction
+
+  // Non-zero m_r script registers of one slot
+  function automatic int script_nonzero(int slot);
+    logic [31:0] registers[10];
+    int count = 0;
+    case (slot)
+      0: registers = '{dut.u_seq.u_redundant.g_slot[0].rc_x, dut.u_seq.u_redundant.g_slot[0].rc_y,
+                       dut.u_seq.u_redundant.g_slot[0].rc_x2, dut.u_seq.u_redundant.g_slot[0].rc_y2,
+                       dut.u_seq.u_redundant.g_slot[0].rc_n, dut.u_seq.u_redundant.g_slot[0].rc_h,
+                       dut.u_seq.u_redundant.g_slot[0].rc_s, dut.u_seq.u_redundant.g_slot[0].rc_sigma,
+                       dut.u_seq.u_redundant.g_slot[0].rc_z, dut.u_seq.u_redundant.g_slot[0].rc_q};
+      1: registers = '{dut.u_seq.u_redundant.g_slot[1].rc_x, dut.u_seq.u_redundant.g_slot[1].rc_y,
+                       dut.u_seq.u_redundant.g_slot[1].rc_x2, dut.u_seq.u_redundant.g_slot[1].rc_y2,
+                       dut.u_seq.u_redundant.g_slot[1].rc_n, dut.u_seq.u_redundant.g_slot[1].rc_h,
+                       dut.u_seq.u_redundant.g_slot[1].rc_s, dut.u_seq.u_redundant.g_slot[1].rc_sigma,
+                       dut.u_seq.u_redundant.g_slot[1].rc_z, dut.u_seq.u_redundant.g_slot[1].rc_q};
+      2: registers = '{dut.u_seq.u_redundant.g_slot[2].rc_x, dut.u_seq.u_redundant.g_slot[2].rc_y,
+                       dut.u_seq.u_redundant.g_slot[2].rc_x2, dut.u_seq.u_redundant.g_slot[2].rc_y2,
+                       dut.u_seq.u_redundant.g_slot[2].rc_n, dut.u_seq.u_redundant.g_slot[2].rc_h,
+                       dut.u_seq.u_redundant.g_slot[2].rc_s, dut.u_seq.u_redundant.g_slot[2].rc_sigma,
+                       dut.u_seq.u_redundant.g_slot[2].rc_z, dut.u_seq.u_redundant.g_slot[2].rc_q};
+      default:
+      registers = '{dut.u_seq.u_redundant.g_slot[3].rc_x, dut.u_seq.u_redundant.g_slot[3].rc_y,
+                    dut.u_seq.u_redundant.g_slot[3].rc_x2, dut.u_seq.u_redundant.g_slot[3].rc_y2,
+                    dut.u_seq.u_redundant.g_slot[3].rc_n, dut.u_seq.u_redundant.g_slot[3].rc_h,
+                    dut.u_seq.u_redundant.g_slot[3].rc_s, dut.u_seq.u_redundant.g_slot[3].rc_sigma,
+                    dut.u_seq.u_redundant.g_slot[3].rc_z, dut.u_seq.u_redundant.g_slot[3].rc_q};
+    endcase
+    foreach (registers[i]) if (registers[i] !== '0) count++;
+    return count;
+  endfunction
+
+  function automatic string residue_kind_name(int kind);
+    case (kind)
+      0: return "the context's working vectors";
+      1: return "the context's redundant store entries";
+      2: return "the context's key store scratch";
+      3: return "key setup's working vectors";
+      4: return "the service slot's temporaries";
+      5: return "key setup's redundant store entries";
+      6: return "the service slot's script registers";
+      7: return "the job slots' temporaries";
+      default: return "the job slots' script registers";
+    endcase
+  endfunction
+
+  // What a private job of context c may leave, by kind
+  task automatic residue_job_words(int c, output int words[RESIDUE_KINDS]);
+    words = '{default: 0};
+    wram_count(c * CTX_VECS * VEC_WORDS, (c + 1) * CTX_VECS * VEC_WORDS, words[0]);
+    words[1] = rs_nonzero_words(c * CTX_VECS, (c + 1) * CTX_VECS);
+    words[2] = keystore_range_nonzero(KS_SCRATCH_BASE + c * KS_SCRATCH_WORDS,
+                                      KS_SCRATCH_BASE + (c + 1) * KS_SCRATCH_WORDS);
+  endtask
+
+  // What a private load may leave, by kind
+  task automatic residue_load_words(output int words[RESIDUE_KINDS]);
+    words = '{default: 0};
+    wram_count(VEC_SETUP_BASE * VEC_WORDS, NVEC * VEC_WORDS, words[3]);
+    wram_count((VEC_SLOT_BASE + 3 * SLOT_VECS) * VEC_WORDS, VEC_SETUP_BASE * VEC_WORDS, words[4]);
+    words[5] = rs_nonzero_words(VEC_SETUP_BASE, NVEC);
+    words[6] = script_nonzero(3);
+  endtask
+
+  // What the job slots may leave
+  task automatic residue_slot_words(output int words[RESIDUE_KINDS]);
+    words = '{default: 0};
+    wram_count(VEC_SLOT_BASE * VEC_WORDS, (VEC_SLOT_BASE + 3 * SLOT_VECS) * VEC_WORDS, words[7]);
+    for (int s = 0; s < 3; s++) words[8] += script_nonzero(s);
+  endtask
+
   sjp_env env;
   int passed = 0;
   int failed = 0;
@@ -186,6 +321,7 @@ module tb_sjp_top;
   `include "tests/sjp_bank_tests.svh"
   `include "tests/sjp_abort_tests.svh"
   `include "tests/sjp_corner_tests.svh"
+  `include "tests/sjp_residue_tests.svh"
 
   task automatic run_test(string name);
     int errors_before = error_count;
@@ -245,6 +381,9 @@ module tb_sjp_top;
       "abort_neighbours": test_abort_neighbours();
       "random_abort": test_random_abort();
       "private_corner_sizes": test_private_corner_sizes();
+      "private_residues": test_private_residues();
+      "slot_residues": test_slot_residues();
+      "reset_residues": test_reset_residues();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     env.sb.report_left();
