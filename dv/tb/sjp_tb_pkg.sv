@@ -1052,6 +1052,104 @@ package sjp_tb_pkg;
         tb_error($sformatf("read of 0x%03x answered %0d", addr, resp));
     endtask
 
+    // Rising edges of clk since time 0, counted by count_edges
+    longint unsigned edges = 0;
+
+    task count_edges();
+      forever @(posedge vif.clk) edges++;
+    endtask
+
+    task wait_edge(longint unsigned edge_index);
+      while (edges < edge_index) @(posedge vif.clk);
+    endtask
+
+    // Cycle-exact accesses for requests that must meet at one edge. Write k
+    // raises AW and W so that their handshake falls at edge write_at[k], or
+    // later if the slave is not ready or the previous response is open, and
+    // the read raises AR for edge read_at (0 for no read). Every ready is
+    // held high. Returns the edge at which each write's bvalid rose, which is
+    // where the write takes effect, and the edge of the AR handshake.
+    task timed_access(input longint unsigned write_at[$], input logic [11:0] write_addr[$],
+                      input logic [31:0] write_data[$], input longint unsigned read_at,
+                      input logic [11:0] read_addr, output longint unsigned write_edge[$],
+                      output logic [1:0] write_resp[$], output longint unsigned read_edge,
+                      output logic [31:0] read_data);
+      int next = 0;
+      bit write_sent = 0;
+      bit address_done = 0;
+      bit data_done = 0;
+      bit read_open = (read_at != 0);
+      bit read_sent = 0;
+      int waited = 0;
+      lock.get();
+      write_edge.delete();
+      write_resp.delete();
+      read_edge = 0;
+      read_data = 0;
+      @(negedge vif.clk);
+      if ((write_at.size() > 0 && write_at[0] <= edges + 1) || (read_open && read_at <= edges + 1))
+        tb_error($sformatf("timed access for edge %0d or %0d raised at edge %0d", write_at[0],
+                           read_at, edges));
+      vif.bready = 1;
+      vif.rready = 1;
+      while (next < write_at.size() || read_open) begin
+        bit address_fire;
+        bit data_fire;
+        bit read_fire;
+        if (next < write_at.size() && !write_sent && !vif.awvalid && !vif.wvalid &&
+            edges + 1 >= write_at[next]) begin
+          vif.awaddr  = write_addr[next];
+          vif.awprot  = 0;
+          vif.awvalid = 1;
+          vif.wdata   = write_data[next];
+          vif.wstrb   = '1;
+          vif.wvalid  = 1;
+        end
+        if (read_open && !read_sent && !vif.arvalid && edges + 1 >= read_at) begin
+          vif.araddr  = read_addr;
+          vif.arprot  = 0;
+          vif.arvalid = 1;
+        end
+        #1;
+        address_fire = vif.awvalid && vif.awready;
+        data_fire = vif.wvalid && vif.wready;
+        read_fire = vif.arvalid && vif.arready;
+        if (write_sent && vif.bvalid) begin
+          write_edge.push_back(edges);
+          write_resp.push_back(vif.bresp);
+          write_sent = 0;
+          address_done = 0;
+          data_done = 0;
+          next++;
+        end
+        if (read_sent && vif.rvalid) begin
+          read_data = vif.rdata;
+          read_open = 0;
+        end
+        if (read_fire) begin
+          read_edge = edges + 1;
+          read_sent = 1;
+        end
+        @(negedge vif.clk);
+        if (address_fire) begin
+          vif.awvalid  = 0;
+          address_done = 1;
+        end
+        if (data_fire) begin
+          vif.wvalid = 0;
+          data_done  = 1;
+        end
+        if (address_done && data_done) write_sent = 1;
+        if (read_fire) vif.arvalid = 0;
+        if (++waited > 100_000) begin
+          tb_error("timed access: no response in 100,000 cycles");
+          break;
+        end
+      end
+      drive_idle();
+      lock.put();
+    endtask
+
     task write_ok(logic [11:0] addr, logic [31:0] data);
       logic [1:0] resp;
       write(addr, data, resp);

@@ -321,6 +321,7 @@ module tb_sjp_top;
   `include "tests/sjp_bank_tests.svh"
   `include "tests/sjp_abort_tests.svh"
   `include "tests/sjp_corner_tests.svh"
+  `include "tests/sjp_same_cycle_tests.svh"
   `include "tests/sjp_residue_tests.svh"
 
   task automatic run_test(string name);
@@ -381,6 +382,9 @@ module tb_sjp_top;
       "abort_neighbours": test_abort_neighbours();
       "random_abort": test_random_abort();
       "private_corner_sizes": test_private_corner_sizes();
+      "same_cycle_registers": test_same_cycle_registers();
+      "same_cycle_ready": test_same_cycle_ready();
+      "same_cycle_abort": test_same_cycle_abort();
       "private_residues": test_private_residues();
       "slot_residues": test_slot_residues();
       "reset_residues": test_reset_residues();
@@ -451,6 +455,7 @@ module tb_sjp_top;
     env.host.drive_idle();
     fork
       env.mem.run();
+      env.host.count_edges();
     join_none
 
     if (test_list == "all") names = all_tests;
