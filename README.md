@@ -194,6 +194,24 @@ removal of key setup's conversion bus-error path, which could never be
 taken. The unit-level flow is `make synth-unit
 TOP=<module>`.
 
+The figures above also predate the lane arbiter's registered grant, and
+`make synth` has not been run since. The grant path was measured unit by
+unit with `make synth-unit` at the slow corner after buffering, each unit
+with 30% of the cycle outside it on every port. The controller's unit was
+not changed and was run once.
+
+| unit | path | before | after |
+| --- | --- | --- | --- |
+| `sjp_ctx_lane_arb` | `job_prg_ready` to `prod_ready`, the combinational grant (33 cells) | +0.465 ns | no such path |
+| `sjp_ctx_lane_arb` | worst path of the unit | +0.465 ns | +2.292 ns (`job_prg_done` to `prod_done`) |
+| `sjp_ctx_lane_arb` | `prod_valid` to `job_prg_valid` and to `prod_ready` | | +2.902 ns and +3.728 ns |
+| `sjp_expctl` | `prod_ready` to the product request registers | +1.929 ns | unchanged unit |
+| `sjp_seq` | `job_prg_valid` to the slot registers | | +5.707 ns |
+
+In the block `prod_ready` now comes from a register in the arbiter
+through one AND gate with the request, so the controller's request logic
+gets about the 3.1 ns that the unit run keeps outside its port.
+
 ## Known issues
 
 Each line names a missed target, a failing test kept in the suite (also
@@ -205,10 +223,13 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   `doc/design_review.rst`). No port reads that RAM.
 - No layout has been run. Hold fails at the SRAM macro inputs in the
   synthesis timing (9,868 endpoints, -0.316 ns at the fast corner), which
-  is left to hold repair after clock-tree synthesis. The worst setup
-  paths, from a sequencer slot's state through the lane arbiter's
-  round-robin grant into the product request registers, pass with +0.536 ns before placement and may fail after it. Registering
-  the grant would cost a cycle per product and has not been done.
+  is left to hold repair after clock-tree synthesis. In the last
+  `make synth` run the worst setup paths went from a sequencer slot's
+  state through the lane arbiter's round-robin grant into the product
+  request registers, with +0.536 ns before placement. The grant is now
+  picked a cycle ahead from registers, and the product, CRT, key setup
+  and half-rate figures above measured the same after that change, but
+  `make synth` has not been rerun to find the block's new worst path.
 - CI takes about 49 minutes on 8 cores (`make test` about 31, lint and
   elab 7, `make mutants` 9, formal and coverage 3), above the 30 minutes
   aimed for.
