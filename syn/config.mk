@@ -80,4 +80,7 @@ endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export HOLD_SLACK_MARGIN ?= 0.2
+export SJP_MAX_BUFFER_PERCENT ?= 60
+export PRE_CTS_TCL = $(SJP_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SJP_ROOT)/syn/repair.tcl
 export TNS_END_PERCENT ?= 100

@@ -74,7 +74,8 @@ def check(work, unit):
     reports, logs = base % "reports", base % "logs"
     values = sections(f"{reports}/6_pnr_check.rpt")
     drc = drc_count(f"{reports}/5_route_drc.rpt")
-    last_match(f"{logs}/5_1_grt.log", r"GRT-0018\] Total wirelength", "global route wirelength")
+    overflow = last_match(f"{logs}/5_1_grt.log", r"^Total\s+\d+\s+\d+\s+[\d.]+%\s+\d+ /\s+\d+ /\s+(\d+)$",
+                          "total overflow of the final congestion report")
     router = last_match(f"{logs}/5_2_route.log", r"DRT-0199\]\s+Number of violations = (\d+)",
                         "detailed route violation count")
     last_match(f"{logs}/5_2_route.log", r"DRT-0198\] Complete detail routing", "end of routing")
@@ -83,6 +84,8 @@ def check(work, unit):
     flow_setup = flow_worst_slack(f"{reports}/6_finish.rpt")
 
     failures = []
+    if int(overflow.group(1)):
+        failures.append(f"global routing overflow {overflow.group(1)}")
     if int(router.group(1)) != drc:
         failures.append(f"router log ends at {router.group(1)} violations, its report lists {drc}")
     if abs(flow_setup - min(slack["max", "slow"], slack["max", "fast"])) > 0.01:
