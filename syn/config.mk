@@ -71,9 +71,14 @@ export MACRO_PLACE_HALO = 20 20
 export MACRO_ROWS_HALO_X = 4
 export MACRO_ROWS_HALO_Y = 4
 
+# The macro placer puts the lane's SRAM macros along the bottom and left
+# edges. Pins there would have to route around the macros, because Metal2 to
+# Metal4 are blocked over them, so the pins are kept to the free edges.
 ifeq ($(DESIGN),sjp_lane)
   export CORE_UTILIZATION = 45
   export PLACE_DENSITY = 0.62
+  export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:* -exclude top:0-760 \
+    -exclude right:0-800
 endif
 
 # floorplan, placement and repair
