@@ -21,10 +21,12 @@ tree_key=$(cat rtl/*.f rtl/include/* rtl/*/*.v dv/checkers/*.sv dv/unit/*/*.sv d
   2> /dev/null | md5sum | cut -c1-8)
 
 # gcc takes some 20 minutes on the top-level testbench once every task and wide
-# operation is expanded into its one initial block, so we keep them out of line
-top_level_flags="-fno-inline-funcs-eager -fno-expand"
+# operation is expanded into its one initial block, so we keep them out of line.
+# The unit models compile in two thirds of the time with these flags and run no
+# slower.
 verilate="verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style"
-verilate+=" --x-assign unique --x-initial unique -j 1 --output-groups 0 $coverage -F rtl/sjp.f"
+verilate+=" --x-assign unique --x-initial unique -j 1 --output-groups 0 -fno-inline-funcs-eager"
+verilate+=" -fno-expand $coverage -F rtl/sjp.f"
 compile="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # One make rule per model and per test, so that a test starts as soon as its
@@ -45,7 +47,6 @@ while IFS='|' read -r name top params sources runargs vflags; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ "$name" =~ $filter ]] || continue
   top=$(trim "$top")
-  [[ "$top" == tb_sjp_top ]] && vflags="$vflags $top_level_flags"
   arguments=$(trim "$vflags $params $sources dv/checkers/*.sv --top-module $top")
   key=$(echo "$tree_key $arguments $coverage" | md5sum | cut -c1-12)
   objdir="$build/obj/$top-$key"
