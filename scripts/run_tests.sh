@@ -29,9 +29,9 @@ verilate+=" --x-assign unique --x-initial unique -j 1 --output-groups 0 -fno-inl
 verilate+=" -fno-expand $coverage -F rtl/sjp.f"
 compile="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-# One make rule per model and per test, so that a test starts as soon as its
-# model is built and make -j keeps every core busy. The compiler joins the
-# jobserver. Tests start in list order, so the longest come first there.
+# One make rule per model and per test, so that make -j keeps every core busy,
+# the compiler joining its jobserver. make starts the runs in list order, so the
+# longest come first there.
 names=()
 declare -A binary
 stem="$build/tests/$(basename "$list" .list)"

@@ -73,9 +73,9 @@ Every target uses `JOBS` cores, which is `nproc` unless it is set
 (`make test JOBS=2`). CI runs `bash .ci/run`, which checks the generated
 tables against their generator and runs `make lint elab test coverage
 formal mutants`, with lint and elab beside `make test`. `make test`
-hands every model build and test run to one `make -j`, so a test starts
-as soon as its model is built, and `dv/tests.list` starts with the
-longest runs. The coverage check merges the data that `make test` wrote,
+hands every model build and test run to one `make -j`, which starts the
+runs in the order of `dv/tests.list`, so the longest runs come first
+there. The coverage check merges the data that `make test` wrote,
 and the mutant run builds each mutant from the objects of the `make
 test` model of its test, so both come after it. `make synth` and `make
 test-long` are not part of CI.
@@ -87,6 +87,7 @@ cannot carry.
 | test | cost | the CI test that shows its case |
 | --- | --- | --- |
 | `top_large_rsa_private_4096` | one RSA_PRIVATE job on the 4,096-bit vector key, over a million cycles | `top_large_private_corner_4096` signs with the 4,096-bit key whose N is at the top of its size and checks the package's signature |
+| `top_large_crt_timing` | six 2,048-bit RSA_PRIVATE jobs alone and two beside a stream of 4,096-bit jobs | `top_small_crt_timing` runs the same comparison of dp and dq patterns at 1,024 bits |
 
 ## Verification
 
@@ -262,8 +263,8 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   it runs several times slower than alone. This follows from the
   specification's arbitration and has not been measured by a test.
 - An RSA_PRIVATE job that passes its verify takes about 4,100 cycles more
-  (large build, `make test`, test `top_large_crt_timing`) than one that
-  fails it, for the final conversion and write. This shows only the
+  (large build, test `top_large_crt_timing`, measured in `make test`
+  before it moved to `make test-long`) than one that fails it, for the final conversion and write. This shows only the
   outcome, which the status reports anyway.
 - If a fault put key setup's load sequencer into an unused state encoding,
   its default arm returns it to idle without ending the load, so the load
