@@ -29,16 +29,8 @@ module sjp_keysetup_convert (
   // shared constants, most of them belong to other units
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+  `include "sjp_setup.vh"
   /* verilator lint_on UNUSEDPARAM */
-
-  localparam ENTRIES = 8;
-  localparam [2:0] ENTRY_N = 3'd0;
-  localparam [2:0] ENTRY_P = 3'd1;
-  localparam [2:0] ENTRY_Q = 3'd2;
-  localparam [2:0] ENTRY_R2 = 3'd3;
-  localparam [2:0] ENTRY_R2P = 3'd4;
-  localparam [2:0] ENTRY_QINV = 3'd6;
-  localparam [2:0] ENTRY_T = 3'd7;
 
   input clk;
   input rst_n;

@@ -71,6 +71,7 @@ module sjp_keysetup_load (
   // shared constants, most of them belong to other units
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+  `include "sjp_setup.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
@@ -159,11 +160,6 @@ module sjp_keysetup_load (
   localparam [1:0] FETCH_HEADER = 2'd0;
   localparam [1:0] FETCH_BODY = 2'd1;
   localparam [1:0] FETCH_PRIVATE = 2'd2;
-
-  localparam [2:0] ENTRY_N = 3'd0;
-  localparam [2:0] ENTRY_P = 3'd1;
-  localparam [2:0] ENTRY_Q = 3'd2;
-  localparam [2:0] ENTRY_R2 = 3'd3;
 
   localparam [2:0] CONST_FIRST = 3'd0;
 

@@ -47,6 +47,7 @@ module sjp_keysetup_load_ops (
   // shared constants, most of them belong to other units
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+  `include "sjp_setup.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input clk;
@@ -88,38 +89,6 @@ module sjp_keysetup_load_ops (
   output reg [RS_W-1:0] lo_fc_rs;
   output reg lo_fc_cmp;
   output reg [KS_ADDR_W-1:0] lo_fc_cmp_addr;
-
-  // setup vectors, the map of sjp_keysetup_step_table
-  localparam integer VEC_N_ID = VEC_SETUP_BASE;
-  localparam integer VEC_R2_ID = VEC_SETUP_BASE + 1;
-  localparam integer VEC_NINV_ID = VEC_SETUP_BASE + 2;
-  localparam integer VEC_QINV_ID = VEC_SETUP_BASE + 3;
-  localparam integer VEC_P_ID = VEC_SETUP_BASE + 6;
-  localparam integer VEC_Q_ID = VEC_SETUP_BASE + 7;
-  localparam integer VEC_PINV_ID = VEC_SETUP_BASE + 8;
-  localparam integer VEC_QINVERSE_ID = VEC_SETUP_BASE + 9;
-  localparam integer VEC_R2P_ID = VEC_SETUP_BASE + 10;
-  localparam integer VEC_R2Q_ID = VEC_SETUP_BASE + 11;
-  localparam [VEC_W-1:0] VEC_N = VEC_N_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_R2 = VEC_R2_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_NINV = VEC_NINV_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_QINV = VEC_QINV_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_P = VEC_P_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_Q = VEC_Q_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_PINV = VEC_PINV_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_QINVERSE = VEC_QINVERSE_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_R2P = VEC_R2P_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_R2Q = VEC_R2Q_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_T = VEC_R2Q_ID[VEC_W-1:0];
-
-  // conversion list entries
-  localparam [2:0] ENTRY_N = 3'd0;
-  localparam [2:0] ENTRY_P = 3'd1;
-  localparam [2:0] ENTRY_Q = 3'd2;
-  localparam [2:0] ENTRY_R2 = 3'd3;
-  localparam [2:0] ENTRY_R2P = 3'd4;
-  localparam [2:0] ENTRY_R2Q = 3'd5;
-  localparam [2:0] ENTRY_QINV = 3'd6;
 
   // constant kinds in write order, the R2 pair last, -N^-1 for private keys only
   localparam [2:0] CONST_C = 3'd0;

@@ -46,6 +46,7 @@ module sjp_keysetup_step_table (
   // shared constants, most of them belong to other units
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
+  `include "sjp_setup.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam STEP_W = 6;
@@ -109,42 +110,6 @@ module sjp_keysetup_step_table (
   localparam [1:0] WORD_TEST = 2'd0;
   localparam [1:0] WORD_DIFFERENCE = 2'd1;
   localparam [1:0] WORD_Q = 2'd2;
-
-  // conversion list entries
-  localparam [2:0] ENTRY_R2P = 3'd4;
-  localparam [2:0] ENTRY_R2Q = 3'd5;
-  localparam [2:0] ENTRY_QINV = 3'd6;
-  localparam [2:0] ENTRY_T = 3'd7;
-
-  // Setup vectors, also used by sjp_keysetup_load_ops. A vector is reused
-  // only once its last reader has landed: the test value goes into R2's
-  // vector, p - qinv into R2p's and 2^(S/2) into R2q's.
-  localparam integer VEC_N_ID = VEC_SETUP_BASE;
-  localparam integer VEC_NINV_ID = VEC_SETUP_BASE + 2;
-  localparam integer VEC_TEST_ID = VEC_SETUP_BASE + 1;
-  localparam integer VEC_QINV_ID = VEC_SETUP_BASE + 3;
-  localparam integer VEC_ENTER_ID = VEC_SETUP_BASE + 4;
-  localparam integer VEC_LEAVE_ID = VEC_SETUP_BASE + 5;
-  localparam integer VEC_P_ID = VEC_SETUP_BASE + 6;
-  localparam integer VEC_Q_ID = VEC_SETUP_BASE + 7;
-  localparam integer VEC_PINV_ID = VEC_SETUP_BASE + 8;
-  localparam integer VEC_QINVERSE_ID = VEC_SETUP_BASE + 9;
-  localparam integer VEC_R2P_ID = VEC_SETUP_BASE + 10;
-  localparam integer VEC_R2Q_ID = VEC_SETUP_BASE + 11;
-  localparam [VEC_W-1:0] VEC_N = VEC_N_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_NINV = VEC_NINV_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_TEST = VEC_TEST_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_QINV = VEC_QINV_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_ENTER = VEC_ENTER_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_LEAVE = VEC_LEAVE_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_P = VEC_P_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_Q = VEC_Q_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_PINV = VEC_PINV_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_QINVERSE = VEC_QINVERSE_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_R2P = VEC_R2P_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_R2Q = VEC_R2Q_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_DIFFERENCE = VEC_R2P_ID[VEC_W-1:0];
-  localparam [VEC_W-1:0] VEC_T = VEC_R2Q_ID[VEC_W-1:0];
 
   // The test value must be invertible modulo every odd modulus, so that a
   // wrong R2 cannot survive the round trip (3 would miss it when 3 divides N).
