@@ -568,11 +568,11 @@ item                                          figure       target
 issue to issue (299 issue cycles)
 class-1 product, four independent streams,    91
 large (90 issue cycles, lanes 99% busy)
-RSA-2048 CRT, e = 65537, large: 4,096         389,534      450,000
+RSA-2048 CRT, e = 65537, large: 4,096         389,662      450,000
 class-1 products, the verify step (35
 products of 2,048 bits), conversions and
 Garner recombination
-RSA-2048 CRT, e = 65537, small: 4,096         1,381,618    1,600,000
+RSA-2048 CRT, e = 65537, small: 4,096         1,381,837    1,600,000
 products of class 4 and the verify step
 (35 products of class 8)
 ============================================= ============ ============
@@ -581,6 +581,7 @@ The figures are measured by ``make test``, the product figures by the
 tests ``seq_large``, ``seq_small`` and ``top_large_perf_product_2048``,
 and the CRT figures by
 ``top_large_perf_crt_2048`` and ``top_small_perf_crt_2048``, from the
-command's push to its completion as the host reads it. With a 64-bit e
-the verify step has 129 products instead of 35, which adds about 30,000
-cycles in the large build.
+command's push to its completion as the host reads it, so they include
+the clear of the job's vectors (see `Clearing working memory`_). With a
+64-bit e the verify step has 129 products instead of 35, which adds about
+30,000 cycles in the large build.

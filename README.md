@@ -137,8 +137,8 @@ the block's specified figures.
 
 | figure | build | measured | target | measured by |
 | --- | --- | --- | --- | --- |
-| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | large | 389,534 | 450,000 | test `top_large_perf_crt_2048` |
-| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,381,618 | 1,600,000 | test `top_small_perf_crt_2048` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | large | 389,662 | 450,000 | test `top_large_perf_crt_2048` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,381,837 | 1,600,000 | test `top_small_perf_crt_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.5 | 340 | test `top_large_perf_product_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,158.5 | | test `top_small_perf_product_2048` |
 | key setup of a 2,048-bit private key with 15 contexts running 4,096-bit jobs, worst of 125 | large | 12,710 | 25,000 | test `top_large_perf_crt_key_setup_loaded` |
