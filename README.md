@@ -93,8 +93,9 @@ cannot carry.
 
 `dv/tests.list` names every test, and `make test` builds each with
 Verilator and runs it with assertions on, from random initial state, on a
-fixed seed, and writes its coverage data. The last run passed all 114
-tests with no known failure, in about 31 minutes on 8 cores. The bound checkers in
+fixed seed, and writes its coverage data. The last full run, before
+two of its tests moved to `make test-long`, passed all 114 tests with no
+known failure, in about 31 minutes on 8 cores. The bound checkers in
 `dv/checkers/` hold the concurrent assertions of every unit.
 
 - Unit testbenches for the lane array, the sequencer with the lane array,
@@ -167,12 +168,12 @@ the block's specified figures.
 
 | figure | build | measured | target | measured by |
 | --- | --- | --- | --- | --- |
-| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | large | 389,534 | 450,000 | test `top_large_perf_crt_2048` |
-| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,381,618 | 1,600,000 | test `top_small_perf_crt_2048` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | large | 389,527 | 450,000 | test `top_large_perf_crt_2048` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,381,611 | 1,600,000 | test `top_small_perf_crt_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.5 | 340 | test `top_large_perf_product_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,158.5 | | test `top_small_perf_product_2048` |
-| key setup of a 2,048-bit private key with 15 contexts running 4,096-bit jobs, worst of 125 | large | 12,710 | 25,000 | test `top_large_perf_crt_key_setup_loaded` |
-| busy context's product rate while another context loads and commits 2,048-bit private keys, share of its unloaded rate | large | 0.73 or more | 0.5 | test `top_large_perf_crt_key_setup_loaded` |
+| key setup of a 2,048-bit private key with 15 contexts running 4,096-bit jobs, worst of 65 | large | 11,798 | 25,000 | test `top_large_perf_crt_key_setup_loaded` |
+| busy context's product rate while another context loads and commits 2,048-bit private keys, share of its unloaded rate | large | 0.65 or more | 0.5 | test `top_large_perf_crt_key_setup_loaded` |
 | key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,448 | 25,000 | test `top_large_perf_key_setup_loaded` |
 | busy context's product rate while another context loads and commits 2,048-bit public keys, share of its unloaded rate | large | 0.75 or more | 0.5 | test `top_large_perf_half_rate` |
 | the same, three busy contexts | small | 0.70 or more | 0.5 | test `top_small_perf_half_rate` |
@@ -237,11 +238,18 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   paths, from a sequencer slot's state through the lane arbiter's
   round-robin grant into the product request registers, pass with +0.536 ns before placement and may fail after it. Registering
   the grant would cost a cycle per product and has not been done.
-- CI takes about 49 minutes on 8 cores (`make test` about 31, lint and
-  elab 7, `make mutants` 9, formal and coverage 3), above the 30 minutes
-  aimed for.
-  The private top-level tests take up to about 10 minutes each to run,
-  and a machine with 2 cores would take several times as long.
+- CI has not been timed to its end since `make test` was reorganized
+  and the two tests of `make test-long` left it. The last finished run,
+  before that, took about 49 minutes on 8 cores (`make test` about 31,
+  lint and elab 7, `make mutants` 9, formal and coverage 3). A run of
+  `.ci/run` pinned to two cores with `JOBS=2`, on a machine shared with
+  other builds, spent 2,980 processor-seconds (user and system) building
+  the 18 models of `make test`, and lint and elab took 118. The test
+  runs whose processor time has been measured (49 of the 112) add up to
+  2,055 seconds, the largest being `top_small_crt_timing` (339) and
+  `top_large_perf_crt_key_setup_loaded` (217). Two cores give 10,800
+  processor-seconds in 90 minutes, so the builds alone take about a
+  quarter of that.
 - A chain of dependent 2,048-bit products in one job slot, each reading
   the one before, takes 349 cycles issue to issue (`make test`, test
   `seq_large`), above 340. The 340-cycle target is met by the products of
