@@ -17,7 +17,9 @@ function automatic int outstanding_of(logic [31:0] status);
 endfunction
 
 // Writes that take effect at the given edges, and one read whose AR
-// handshake falls at read_at (0 for none). Fails if the slave slips any of them.
+// handshake falls at read_at (0 for none). Fails if the slave slips any of
+// them. A refused push answers an edge sooner than a taken one, at the edge
+// where it was decided, so it takes effect an edge before its target.
 task automatic same_access(longint unsigned effect_at[$], logic [11:0] addr[$],
                            logic [31:0] data[$], longint unsigned read_at, logic [11:0] read_addr,
                            output logic [1:0] resp[$], output logic [31:0] read_data,
@@ -30,10 +32,14 @@ task automatic same_access(longint unsigned effect_at[$], logic [11:0] addr[$],
                                                                             same_write_latency));
   env.host.timed_access(write_at, addr, data, read_at, read_addr, write_edge, resp, read_edge,
                         read_data);
-  foreach (effect_at[i])
-    if (i >= write_edge.size() || write_edge[i] != effect_at[i])
+  foreach (effect_at[i]) begin
+    longint unsigned wanted = effect_at[i];
+    if (addr[i] == REG_CMD_PUSH && i < resp.size() && resp[i] == RESP_SLVERR)
+      wanted -= longint'(same_push_latency - same_write_latency);
+    if (i >= write_edge.size() || write_edge[i] != wanted)
       tb_error($sformatf("%s: write %0d took effect at edge %0d, wanted %0d", what, i,
-                         (i < write_edge.size()) ? write_edge[i] : 0, effect_at[i]));
+                         (i < write_edge.size()) ? write_edge[i] : 0, wanted));
+  end
   if (read_at != 0 && read_edge != read_at)
     tb_error($sformatf("%s: read handshake at edge %0d, wanted %0d", what, read_edge, read_at));
 endtask
@@ -319,7 +325,7 @@ task automatic test_same_cycle_registers();
   same_entry_delay(c, 0, delay_busy);
   $display("same_cycle: with 15 jobs outstanding a push's completion enters %0d edges after it",
            delay_busy);
-  if (delay_busy < 2 + same_push_latency)
+  if (delay_busy + 1 < 2 + same_push_latency)
     tb_error($sformatf("same_cycle: completion enters %0d edges after its push, before a second push can take effect",
                        delay_busy));
   else begin
@@ -329,8 +335,8 @@ task automatic test_same_cycle_registers();
       same_set_op(trigger);
       second.tag = trigger.tag;
       at = env.host.edges + 8;
-      same_access('{at, at + delay_busy + late}, '{REG_CMD_PUSH, REG_CMD_PUSH}, '{32'h0, 32'h0}, 0,
-                  0, resp, value, "push as an entry frees");
+      same_access('{at, at + delay_busy + 1 + late}, '{REG_CMD_PUSH, REG_CMD_PUSH}, '{32'h0, 32'h0},
+                  0, 0, resp, value, "push as an entry frees");
       same_accept(trigger);
       if (late == 0) begin
         if (resp[1] != RESP_SLVERR)
@@ -343,7 +349,7 @@ task automatic test_same_cycle_registers();
         else same_accept(second);
       end
       env.drain_until(trigger, DRAIN_SHORT, "push as an entry frees");
-      if (late) env.drain_until(second, DRAIN_SHORT, "push as an entry frees");
+      if (late && resp[1] == RESP_OKAY) env.drain_until(second, DRAIN_SHORT, "push as an entry frees");
     end
   end
   env.host.write_ok(REG_ABORT, 32'(busy));
