@@ -1,6 +1,6 @@
 #!/bin/bash
-# Simulate the synthesized small build: one top-level test in Verilator and the
-# release from reset in Icarus.
+# Simulate the synthesized small build: the release from reset in Icarus and
+# one top-level test in Verilator.
 # usage: syn/netlist.sh <work folder> <synthesis folder>
 set -uo pipefail
 
@@ -22,6 +22,19 @@ for tool in verilator iverilog vvp; do
 done
 failed=0
 
+# release from reset in Icarus, from unknown state
+iverilog -g2012 -o "$work/netlist_reset.vvp" "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" \
+  dv/netlist/*_model.v dv/netlist/RM_*.v "$netlist" dv/netlist/tb_sjp_netlist_reset.v \
+  >"$work/iverilog_build.log" 2>&1
+timeout 3600 vvp -n "$work/netlist_reset.vvp" >"$work/netlist_reset.log" 2>&1
+result=$(grep -E '^(PASS|FAIL) netlist_reset' "$work/netlist_reset.log" | tail -1)
+if [[ $result == PASS* ]] && ! grep -q '^FAIL' "$work/netlist_reset.log"; then
+  echo "PASS netlist reset (small build, Icarus): ${result#PASS netlist_reset: }"
+else
+  echo "FAIL netlist reset (small build, Icarus), see $work/netlist_reset.log"
+  failed=1
+fi
+
 # top-level test in Verilator
 # Verilator ignores specify blocks, which leaves the delayed copies of the
 # flip-flop inputs undriven, so we tie each to its pin in a copy of the cell
@@ -41,7 +54,7 @@ if grep -q "dut\.\|sjp_top #" "$work/tb_sjp_top.sv"; then
 fi
 verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
   --x-assign unique --x-initial unique -j "${NUM_CORES:-3}" \
-  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1' -CFLAGS -fno-inline-funcs-eager \
+  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1' -fno-inline-funcs-eager -fno-expand \
   -Irtl/include -Idv/tb -GLANES=8 -GCONTEXTS=4 -GMAX_BITS=2048 \
   "$cells/sg13g2_udp.v" "$work/sg13g2_stdcell_tied.v" dv/netlist/*_model.v dv/netlist/RM_*.v \
   "$netlist" dv/tb/sjp_axil_if.sv dv/tb/sjp_axi_if.sv dv/tb/sjp_tb_pkg.sv "$work/tb_sjp_top.sv" \
@@ -53,19 +66,6 @@ if run_passed "$work/$test.rc" "$work/$test.log"; then
   echo "PASS netlist $test (small build, Verilator) $(grep -h '^MEASURE' "$work/$test.log" | tr '\n' ' ')"
 else
   echo "FAIL netlist $test (small build, Verilator), see $work/$test.log"
-  failed=1
-fi
-
-# release from reset in Icarus, from unknown state
-iverilog -g2012 -o "$work/netlist_reset.vvp" "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v" \
-  dv/netlist/*_model.v dv/netlist/RM_*.v "$netlist" dv/netlist/tb_sjp_netlist_reset.v \
-  >"$work/iverilog_build.log" 2>&1
-timeout 3600 vvp -n "$work/netlist_reset.vvp" >"$work/netlist_reset.log" 2>&1
-result=$(grep -E '^(PASS|FAIL) netlist_reset' "$work/netlist_reset.log" | tail -1)
-if [[ $result == PASS* ]] && ! grep -q '^FAIL' "$work/netlist_reset.log"; then
-  echo "PASS netlist reset (small build, Icarus): ${result#PASS netlist_reset: }"
-else
-  echo "FAIL netlist reset (small build, Icarus), see $work/netlist_reset.log"
   failed=1
 fi
 exit $failed
