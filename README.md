@@ -192,6 +192,127 @@ removal of key setup's conversion bus-error path, which could never be
 taken. The unit-level flow is `make synth-unit
 TOP=<module>`.
 
+The netlist that `make netlist` simulates is the small build, synthesized
+the same way by `syn/synth.sh sjp_top small` (`make netlist` runs it when
+`build/syn` holds no netlist of the small build). It measured 672,526
+standard cells in 8.81 mm² and 71 SRAM macros in 13.83 mm², a worst setup
+slack of +2.390 ns at the slow corner, and a worst hold slack of -0.292 ns
+at the fast corner and -0.652 ns at the slow corner (2,889 failing hold
+endpoints before clock-tree synthesis and hold repair).
+
+## Layout
+
+`make pnr` lays the block out unit by unit in the OpenROAD flow scripts,
+always at the large build's parameters, with one configuration
+(`syn/config.mk`, where settings that differ between units are keyed by
+`DESIGN`) and one SDC (`syn/sjp.sdc`, whose input and output delays then
+apply to the unit's own ports). Each run goes through the stock flow to its
+final report. The flow's macro placer places the SRAM macros with a 20 µm
+halo, so two macros keep a 40 µm channel between them, and `syn/pdn.tcl`
+joins their VDD!, VDDARRAY! and VSS! pins on Metal4 through sparse Metal5
+stripes to the TopMetal1 stripes of the core grid. Hold is repaired after
+clock-tree synthesis with a 0.2 ns margin at both corners.
+
+After each run, `syn/pnr_report.tcl` times the final layout with its
+extracted parasitics at the slow and the fast corner and counts unrouted
+nets, and `syn/pnr_check.py` reads that report, the flow's final report,
+the router's DRC report and the global and detailed routing logs. It fails
+on an unrouted net, global routing overflow, a router DRC violation,
+negative setup or hold slack at either corner, a supply net that is not
+connected, and on a missing report, a missing section or a line it cannot
+parse. `make pnr PNR_UNITS=sjp_lane` lays out one unit.
+
+The block has about two million cells, so it is laid out as units. A unit
+made of identical parts is covered by one layout of the part and one of
+the rest. `PNR_UNITS` in the Makefile lists the runs of the plan, and
+`make pnr` runs them in this order, most valuable first.
+
+| Part of the block | Copies | Layout run | Status |
+| --- | --- | --- | --- |
+| lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | routing, see below |
+| host port | 1 | `sjp_host` | not run |
+| AXI4 master | 1 | `sjp_axi_master` | laid out, see below |
+| key store | 1 | `sjp_keystore` | not run |
+| adder tree and check units of the lane array | 1 each | `sjp_lane_tree`, `sjp_lane_check` | not run |
+| job engine of the exponentiation controller | 16 | `sjp_exp_job` | not run |
+| sequencer | 1 | `sjp_seq` | not run |
+| reverse converter | 1 | `sjp_revconv` | not run |
+| key setup | 1 | `sjp_keysetup` | not run |
+| channel engine of the forward converter | 32 | `sjp_fwdconv_engine` | not run |
+| context manager | 1 | `sjp_ctxmgr` | not run |
+| logic around the repeated parts (operand RAM and control of the forward converter, arbiters of the exponentiation controller, pipeline registers of the lane array) and the top level's own logic | 1 each | none | not planned yet |
+
+The units marked "not run" are in the plan but have not been laid out,
+because each lane run took more than an hour to reach global routing on
+the two cores it gets here, and there was no time left for them.
+The logic around the repeated parts can only be laid out with the parts as
+placed blocks (the flow's hierarchical mode), which is not set up.
+
+### Results
+
+| Module | Parameters | Cells | Core area | Utilization | Worst setup slack, slow | Worst hold slack, slow | Worst hold slack, fast | Router DRC violations | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `sjp_axi_master` | LANES=32 CONTEXTS=16 MAX_BITS=4096 | 2,505 | 0.061 mm² | 55.6% | +2.219 ns | +0.323 ns | +0.185 ns | 0 | `make pnr PNR_UNITS=sjp_axi_master` |
+
+Cells are the logic cells of the final layout, hold buffers included and
+fill and decap cells left out, and utilization is their area (with any
+macros) over the core area. The AXI4 master also meets setup at the fast
+corner (+3.257 ns), every net is routed, and both supply nets are
+connected. Its first run stopped in hold repair after clock-tree synthesis,
+because the resizer may add hold buffers for only 20 percent of a unit's
+cells. Every input port reaches its flip-flops with the SDC's 0.2 ns
+minimum input delay against a propagated clock, so a small unit needs more
+than that, and `syn/repair.tcl` raises the limit to 60 percent.
+
+The lane has no result yet. Its synthesis gives 29,753 cells and eight SRAM
+macros (four one-port 1024x32 for the constant RAM, four two-port 1024x32
+for the two copies of the working RAM), 2.01 mm² in all. The macro placer
+puts the macros along the bottom and left edges. The first flow run failed
+in global routing with an overflow of 1,820 (1,456 of it on Metal5),
+nearly all of it over and beside the bottom row of macros, and the pin
+placer had put most of the lane's pins on the bottom edge, under that row.
+Metal2 to Metal4 are blocked over a macro, so those nets could only cross
+it on Metal5 or go round it. A second run with sparser Metal5 power
+stripes over the macros (50 µm pitch instead of 12 µm) still had overflow
+after 18 of the router's 30 extra iterations and was stopped. The third
+run also keeps the lane's pins off the two edges that the macros line
+(`PLACE_PINS_ARGS` in `syn/config.mk`), and it was in global routing when
+these figures were taken. Its clock-tree stage (the flow's own report, in
+the run that `make pnr PNR_UNITS=sjp_lane` starts) found 2,694 failing
+hold endpoints once the clock tree was built, inserted 2,885 hold buffers
+and ended with 38,288 cells, a worst hold slack of +0.20 ns and a worst
+setup slack of +1.05 ns over both corners. The hold failures at the SRAM
+macro inputs that synthesis shows with ideal clocks were therefore
+repaired at that stage, but only the routed result counts, and `make pnr`
+has not checked it yet.
+
+### Netlist simulation
+
+`make netlist` simulates the synthesized netlist of the small build
+(LANES=8 CONTEXTS=4 MAX_BITS=2048) with the PDK's standard-cell Verilog
+models and the SRAM macro models in `dv/netlist/`. The large build's
+netlist, about three times as large, was not tried, because the small
+one already takes Verilator longer than this round of work allowed. The
+PDK's own SRAM models do read and write correctly in both simulators, but
+we use our own, which also turn unknown enables, unknown addresses and a
+read of a word being written through the other port into unknown data, so
+that unknowns in the netlist show up at the macro outputs.
+
+| Check | Simulator | Result, `make netlist` |
+| --- | --- | --- |
+| from unknown state, 16 cycles of reset, then 200 cycles with every input idle: irq and every AXI valid and ready output known in every cycle | Icarus | passed |
+| top-level test `rsa_public_1024` | Verilator | not finished |
+
+Verilator ignores specify blocks, so the delayed copies of the flip-flop
+inputs in the PDK's cell models stay undriven and every flip-flop holds its
+initial value. `syn/netlist.sh` ties them to their pins in a copy of the
+models. The testbench is compiled from a copy that drops the backdoor
+probes of the zeroization tests, which read RAM models that the netlist
+does not have. The Verilator build of the 672,526-cell netlist had not
+finished when this was written. It needs about 6 GB and spends more than
+40 minutes on one core in elaboration before any C++ is compiled, so the
+test has not run yet.
+
 ## Known issues
 
 Each line names a missed target, a failing test kept in the suite (also
