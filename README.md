@@ -245,8 +245,10 @@ listed in `dv/known_failures.list`), or a feature not yet built.
   `.ci/run` pinned to two cores with `JOBS=2`, on a machine shared with
   other builds, spent 2,980 processor-seconds (user and system) building
   the 18 models of `make test`, and lint and elab took 118. The test
-  runs whose processor time has been measured (49 of the 112) add up to
-  2,055 seconds, the largest being `top_small_crt_timing` (339) and
+  runs whose processor time has been measured (53 of the 112) add up to
+  2,800 seconds, the largest being `top_small_crt_timing` (339),
+  `top_small_rsa_private_sizes` (265), `top_large_private_corner_4096`
+  (255), `top_large_rsa_private_3584` (228) and
   `top_large_perf_crt_key_setup_loaded` (217). Two cores give 10,800
   processor-seconds in 90 minutes, so the builds alone take about a
   quarter of that.
