@@ -362,3 +362,96 @@ contexts' ladders interleaved and the vector counts gave no fault. Cases
      - The section states the bound on ``M`` from the size of the channel
        moduli and the margin at 2,048 bits.
      - none needed
+
+Two later changes were reviewed before they were built, each by one
+reviewer who got only the requirements, the specification, the
+architecture and the plan of the change. The first clears what a private
+load or job leaves in working RAM, the redundant store and the key store
+scratch (case 28). The second registers the lane arbiter's product grant
+so that it depends on registers only. The reviewer worked loads, jobs,
+wipes, aborts and resets through both plans cycle by cycle and
+recomputed their costs. Cases 33 to 39 concern the clearing and cases 40
+and 41 the grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 26 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 33
+     - The clear at the end of a load was served after a job's clear,
+       while the next load could already start. The late clear then wrote
+       zeros into the setup vectors and the service slot's m_r registers
+       that the next load was using, so a good key failed its check or
+       committed with a zero QR2, Xp, Xq or QNM.
+     - data corruption
+     - A load counts as running until its clear is done, and the
+       load-end clear preempts a job's clear between two of its
+       operations.
+     - checker ``a_load_reports_after_wipe`` and ``a_setup_one_at_a_time`` (key setup), tests ``keys_private_*``, ``top_*_two_loaders`` and ``top_*_private_residues``
+   * - 34
+     - The clear's zero writes could issue on the service slot while a
+       service program ran, and reset an accumulator holding one of its
+       partial sums (a 4,096-bit key uses all six).
+     - data corruption
+     - The zero writes use an accumulator that no raw engine of key setup uses, and the sequencer takes no raw operation while the service slot runs a program.
+     - checker ``a_wipe_quiet_slot`` (key setup), tests ``keys_private_large`` and ``top_large_perf_crt_key_setup_loaded``
+   * - 35
+     - A held job slot was still picked by the lane arbiter, so a
+       product parked in it and its context got no other grant for the
+       length of the hold.
+     - starvation
+     - The arbiter reserves a job slot for the clear only while it is
+       free and never picks a reserved slot.
+     - formal task ``arb`` and the lane arbiter's checker (the hold). The job slots' temporaries are not cleared in this release (case 39), so no slot is held yet.
+   * - 36
+     - Job clears ran one at a time behind every held slot's current
+       product, so under load a job's completion could wait tens of
+       thousands of cycles, and a load waiting behind a job's clear lost
+       most of the margin to 25,000 cycles.
+     - missed target
+     - With case 35's fix a clear costs its own operations only, and
+       load clears preempt job clears. The extra completion latency is
+       measured and given in the architecture.
+     - tests ``keys_large`` and ``keys_small`` (136 and 222 cycles alone, 314 and 546 with every job slot busy) and ``top_large_perf_crt_key_setup_loaded``
+   * - 37
+     - An abort during the clear turned an OK or VERIFY_FAIL job into
+       ABORTED, with a window that depended on other contexts' traffic.
+     - minor
+     - The status is final when the clear starts, and an abort after that
+       keeps it.
+     - tests ``expctl_large`` and ``expctl_small`` (random aborts against the wipe), checker ``a_wipe_done_after_job`` (exponentiation controller)
+   * - 38
+     - A passed load read READY during its clear, so an abort then
+       zeroized a READY slot, which the specification forbids.
+     - minor
+     - The slot stays LOADING until the clear is done.
+     - checker ``a_load_reports_after_wipe``, tests ``top_*_abort_load`` and ``top_*_abort_after_load``
+   * - 39
+     - The reverse converter's digit RAMs (a_q alone gives q from the
+       public result), the forward converter's state, and the lanes'
+       per-slot accumulators and constant registers are not cleared after
+       a private job, a load, a zeroization or a reset.
+     - minor (no port reads them)
+     - None in this release. Listed in the README's known issues.
+     - none
+   * - 40
+     - With the grant registered, an abort at the edge of the pick could
+       withdraw the request, and the slot would still offer the stale
+       product. It would run unseen by its job, end the drain early, and
+       write a vector that the context's next job uses.
+     - data corruption
+     - The slot's first offer is qualified with the request, and the slot
+       goes back to idle if the request has fallen. A checker ties every
+       accepted program to a handshake with its owner.
+     - formal task ``arb`` (withdrawn requests), checker ``a_offer_new_granted`` (lane arbiter), test ``ctxmgr_*`` (the controller stand-in withdraws requests at an abort)
+   * - 41
+     - The plan took every offer to be accepted in its first cycle, which
+       a slot held for the clear breaks.
+     - minor
+     - The checker and the formal harness allow an offer to wait.
+     - formal task ``arb``, checker ``a_offer_holds`` (lane arbiter)
