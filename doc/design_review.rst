@@ -276,8 +276,13 @@ its findings.
        block is reset (setup vectors of a private load, a private job's
        ladder vectors), and after a VERIFY_FAIL.
      - minor (no port reads these RAMs)
-     - None in this release. Listed in the README's known issues.
-     - none
+     - Reset clears the whole working RAM and redundant store before
+       READY, every KEY_LOAD clears its setup vectors, and every
+       RSA_PRIVATE clears its context's vectors, their redundant store
+       entries and its key store scratch before its completion. What is
+       still left is case 39.
+     - tests ``top_*_private_residues`` and ``top_*_reset_residues``
+       (backdoor probes), ``keys_*`` and ``expctl_*``
    * - 29
      - The interface said the header lists all 258 moduli, but the rule
        gives 294, of which the large build uses the first 258. The
