@@ -488,8 +488,6 @@ module sjp_keysetup (
   wire setup_finished;
   /* verilator lint_off UNUSEDSIGNAL */
   // the setup wipe names no job slot
-  wire [SLOTS-1:0] setup_hold;
-  wire [SLOTS-1:0] setup_scrub;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sjp_keysetup_wipe #(
@@ -508,7 +506,6 @@ module sjp_keysetup (
       .wp_ks_enable(1'b0),
       .wp_ks_first({KS_ADDR_W{1'b0}}),
       .wp_ks_last({KS_ADDR_W{1'b0}}),
-      .wp_slots({SLOTS{1'b0}}),
       .wp_busy(setup_busy),
       .wp_done(setup_finished),
       .wp_op_valid(setup_op_valid),
@@ -523,10 +520,7 @@ module sjp_keysetup (
       .wp_ks_valid(),
       .wp_ks_addr(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .wp_ks_ready(1'b0),
-      .slot_hold(setup_hold),
-      .slot_grant({SLOTS{1'b0}}),
-      .slot_scrub(setup_scrub)
+      .wp_ks_ready(1'b0)
   );
 
   wire setup_idle = !setup_busy && !setup_start;
@@ -587,8 +581,6 @@ module sjp_keysetup (
   wire job_busy;
   wire job_finished;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SLOTS-1:0] job_hold;
-  wire [SLOTS-1:0] job_scrub;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [WADDR_W-1:0] context_first = {{(WADDR_W - CTX_W) {1'b0}}, wipe_ctx} * CONTEXT_WORDS;
   wire [RS_W-1:0] context_rs_first = {{(RS_W - CTX_W) {1'b0}}, wipe_ctx} * CONTEXT_ENTRIES;
@@ -611,7 +603,6 @@ module sjp_keysetup (
       .wp_ks_enable(1'b1),
       .wp_ks_first(job_ks_first),
       .wp_ks_last(job_ks_first + SCRATCH_WORDS - 1'b1),
-      .wp_slots({SLOTS{1'b0}}),
       .wp_busy(job_busy),
       .wp_done(job_finished),
       .wp_op_valid(job_op_valid),
@@ -623,10 +614,7 @@ module sjp_keysetup (
       .wp_rs_ready(job_rs_ready),
       .wp_ks_valid(job_ks_valid),
       .wp_ks_addr(job_ks_addr),
-      .wp_ks_ready(job_ks_ready),
-      .slot_hold(job_hold),
-      .slot_grant({SLOTS{1'b0}}),
-      .slot_scrub(job_scrub)
+      .wp_ks_ready(job_ks_ready)
   );
 
   assign wipe_ready = ready && !job_busy && !job_start;
