@@ -229,7 +229,7 @@ the rest. `PNR_UNITS` in the Makefile lists the runs of the plan, and
 
 | Part of the block | Copies | Layout run | Status |
 | --- | --- | --- | --- |
-| lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | routing, see below |
+| lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | in detailed routing, see below |
 | host port | 1 | `sjp_host` | not run |
 | AXI4 master | 1 | `sjp_axi_master` | laid out, see below |
 | key store | 1 | `sjp_keystore` | not run |
@@ -276,8 +276,11 @@ it on Metal5 or go round it. A second run with sparser Metal5 power
 stripes over the macros (50 µm pitch instead of 12 µm) still had overflow
 after 18 of the router's 30 extra iterations and was stopped. The third
 run also keeps the lane's pins off the two edges that the macros line
-(`PLACE_PINS_ARGS` in `syn/config.mk`), and it was in global routing when
-these figures were taken. Its clock-tree stage (the flow's own report, in
+(`PLACE_PINS_ARGS` in `syn/config.mk`). It passed global routing with no
+overflow on any layer, with a worst setup slack of +0.70 ns and a worst
+hold slack of +0.20 ns over both corners on the global router's
+parasitics, and it was in detailed routing when these figures were taken.
+Its clock-tree stage (the flow's own report, in
 the run that `make pnr PNR_UNITS=sjp_lane` starts) found 2,694 failing
 hold endpoints once the clock tree was built, inserted 2,885 hold buffers
 and ended with 38,288 cells, a worst hold slack of +0.20 ns and a worst
