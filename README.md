@@ -276,18 +276,17 @@ it on Metal5 or go round it. A second run with sparser Metal5 power
 stripes over the macros (50 µm pitch instead of 12 µm) still had overflow
 after 18 of the router's 30 extra iterations and was stopped. The third
 run also keeps the lane's pins off the two edges that the macros line
-(`PLACE_PINS_ARGS` in `syn/config.mk`). It passed global routing with no
-overflow on any layer, with a worst setup slack of +0.70 ns and a worst
-hold slack of +0.20 ns over both corners on the global router's
-parasitics, and it was in detailed routing when these figures were taken.
-Its clock-tree stage (the flow's own report, in
-the run that `make pnr PNR_UNITS=sjp_lane` starts) found 2,694 failing
-hold endpoints once the clock tree was built, inserted 2,885 hold buffers
-and ended with 38,288 cells, a worst hold slack of +0.20 ns and a worst
-setup slack of +1.05 ns over both corners. The hold failures at the SRAM
-macro inputs that synthesis shows with ideal clocks were therefore
-repaired at that stage, but only the routed result counts, and `make pnr`
-has not checked it yet.
+(`PLACE_PINS_ARGS` in `syn/config.mk`), and it was in detailed routing
+when these figures were taken. They come from the flow's own reports of
+that run, which `make pnr PNR_UNITS=sjp_lane` starts, and not from the
+check. After clock-tree synthesis, hold repair found 2,694 failing
+endpoints, inserted 2,885 hold buffers and left 38,288 cells with a worst
+hold slack of +0.20 ns and a worst setup slack of +1.05 ns over both
+corners, so the hold failures at the SRAM macro inputs that synthesis shows
+with ideal clocks are repaired at that stage. Global routing then finished
+with no overflow on any layer, and on its parasitics the worst setup slack
+was +0.70 ns and the worst hold slack +0.20 ns. Only the routed and
+checked result counts, and `make pnr` has not checked it yet.
 
 ### Netlist simulation
 
