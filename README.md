@@ -43,13 +43,22 @@ clock on IHP SG13G2.
   of dp and dq, Garner recombination through the key store, and a verify
   ladder over e whose result is checked in RNS before anything is written
   (VERIFY_FAIL otherwise).
-- Channel tables built on chip after every reset, in the lanes.
+- Channel tables built on chip after every reset, in the lanes, beside
+  a clear of the whole working RAM and redundant store before READY.
+- Working memory cleared after use: every KEY_LOAD overwrites its setup
+  vectors, and every RSA_PRIVATE its context's vectors, their redundant
+  store entries and its key store scratch, with zeros before its
+  completion is written, whatever its status.
+- The outcome of every pair of requests that can meet in one cycle is
+  specified (`doc/interface.rst`, Requests in the same cycle) and checked
+  by tests and checker assertions.
 - A sequencer with three job slots and a service slot. Dependent phases of
   a product wait on short fences that return at the working-RAM write
   latency, so the other slots fill the lanes in the meantime. Besides the
   Montgomery product it runs the sum of two products (one reduction for
   both) and the verify check of the private operation, with constants
-  taken from the N, p or q group of a bank.
+  taken from the N, p or q group of a bank. The lane arbiter picks each
+  product grant a cycle ahead from registers only.
 
 The specification is `doc/interface.rst`, the design is described in
 `doc/architecture.rst`, and `doc/design_review.rst` keeps the design review.
@@ -67,6 +76,8 @@ make mutants   # the deliberate faults of dv/mutants.tsv against their tests
 make test-long # the long runs of dv/tests_long.list, outside CI
 make synth     # synthesis and timing of the whole large build
 make synth-unit TOP=sjp_lane   # synthesis and timing of one unit
+make pnr       # layout of the units of the plan, and the check of each
+make netlist   # the small build's synthesized netlist in Icarus and Verilator
 ```
 
 Every target uses `JOBS` cores, which is `nproc` unless it is set
@@ -77,17 +88,18 @@ hands every model build and test run to one `make -j`, which starts the
 runs in the order of `dv/tests.list`, so the longest runs come first
 there. The coverage check merges the data that `make test` wrote,
 and the mutant run builds each mutant from the objects of the `make
-test` model of its test, so both come after it. `make synth` and `make
-test-long` are not part of CI.
+test` model of its test, so both come after it. `make synth`, `make pnr`,
+`make netlist` and `make test-long` are not part of CI.
 
 `make test-long` runs the tests of `dv/tests_long.list`. Each repeats a
 case that a CI test already shows, at a cost that CI on two cores
-cannot carry.
+cannot carry. It has not been run on this tree.
 
 | test | cost | the CI test that shows its case |
 | --- | --- | --- |
 | `top_large_rsa_private_4096` | one RSA_PRIVATE job on the 4,096-bit vector key, over a million cycles | `top_large_private_corner_4096` signs with the 4,096-bit key whose N is at the top of its size and checks the package's signature |
 | `top_large_crt_timing` | six 2,048-bit RSA_PRIVATE jobs alone and two beside a stream of 4,096-bit jobs | `top_small_crt_timing` runs the same comparison of dp and dq patterns at 1,024 bits |
+| `top_large_private_corner_sizes_*` (six tests) | bases 0, 1 and N-1 with e = 1 and e of 64 ones at 2,560 to 4,096 bits, about 10 minutes of processor time per 4,096-bit job | `top_large_private_corner_sizes` and `top_small_private_corner_sizes_*` run the same cases at 1,024 to 2,048 bits, and `top_large_private_corner_4096` signs with the keys whose N is at the top of each size from 2,560 to 4,096 bits |
 
 ## Verification
 
@@ -371,66 +383,63 @@ test has not run yet.
 ## Known issues
 
 Each line names a missed target, a failing test kept in the suite (also
-listed in `dv/known_failures.list`), or a feature not yet built.
+listed in `dv/known_failures.list`), a check that has not been run, or a
+feature not yet built.
 
-- Some residues of private keys are not cleared (case 28 of
+- Some residues of private keys are not cleared (cases 28 and 39 of
   `doc/design_review.rst`). Reset, every key load and every private job
   clear their working vectors, redundant store entries and key store
   scratch words, but the temporaries and redundant script words of the
   three job slots, the lanes' per-slot accumulators and constant
   registers, and the internal RAMs of both converters (digits of `a_q` and
   `h` after a private job) keep the last values until they are
-  overwritten. No port reads them.
-- No layout has been run. Hold fails at the SRAM macro inputs in the
-  synthesis timing (9,868 endpoints, -0.316 ns at the fast corner), which
-  is left to hold repair after clock-tree synthesis. In the last
-  `make synth` run the worst setup paths went from a sequencer slot's
-  state through the lane arbiter's round-robin grant into the product
-  request registers, with +0.536 ns before placement. The grant is now
-  picked a cycle ahead from registers, and the product, CRT, key setup
-  and half-rate figures above measured the same after that change, but
-  `make synth` has not been rerun to find the block's new worst path.
-- CI has not been timed to its end since `make test` was reorganized
-  and the two tests of `make test-long` left it. The last finished run,
-  before that, took about 49 minutes on 8 cores (`make test` about 31,
-  lint and elab 7, `make mutants` 9, formal and coverage 3). A run of
-  `.ci/run` pinned to two cores with `JOBS=2`, on a machine shared with
-  other builds, spent 2,980 processor-seconds (user and system) building
-  the 18 models of `make test`, and lint and elab took 118. The test
-  runs whose processor time has been measured (53 of the 112) add up to
-  2,800 seconds, the largest being `top_small_crt_timing` (339),
-  `top_small_rsa_private_sizes` (265), `top_large_private_corner_4096`
-  (255), `top_large_rsa_private_3584` (228) and
-  `top_large_perf_crt_key_setup_loaded` (217). Two cores give 10,800
-  processor-seconds in 90 minutes, so the builds alone take about a
-  quarter of that.
+  overwritten. No port reads them. The tests `top_large_slot_residues`
+  and `top_small_slot_residues` check the job slots and fail. The lane
+  arbiter already has the slot hold that this clear needs (a slot
+  reserved only while it is free, proved by the formal task `arb`), but
+  its request is tied to 0 until the clear is built.
+- CI has not been timed to its end on two cores. A 2-core run of an
+  earlier tree spent 2,980 processor-seconds building the 18 models of
+  `make test`, and the test runs whose processor time has been measured
+  (53 of 112) add up to 2,800 seconds. From those figures a 2-core run
+  comes to about 80 to 93 minutes before the tests added since, which
+  add about CI_NEW_CPU processor-seconds, so it may not fit in 90
+  minutes. CI_8CORE_LINE
+- The private corner cases above 2,048 bits in the large build (bases 0,
+  1 and N-1, e = 1 and e of 64 ones, the tests
+  `top_large_private_corner_sizes_*` in `dv/tests_long.list`) run only in
+  `make test-long`, which has not been run on this tree. In CI they run
+  at 1,024 to 2,048 bits in both builds, and N at the top of its size
+  runs at every size.
+- `make pnr` has passed on one unit, the AXI4 master. The lane's third
+  run was still routing when this was written, and the other units of the
+  plan have not been laid out (see Layout). The top-level test on the
+  synthesized netlist (`make netlist`) has not run, because Verilator had
+  not finished building the small build's netlist after 25 minutes. The
+  reset check from unknown state in Icarus passes.
+- `make synth` has not been rerun since the lane arbiter's registered
+  grant, the context manager's restructure and the residue clear, so the
+  whole-block figures in Synthesis are from the tree before them, and
+  the unit sizes per unit are not tabled.
 - A chain of dependent 2,048-bit products in one job slot, each reading
   the one before, takes 349 cycles issue to issue (`make test`, test
   `seq_large`), above 340. The 340-cycle target is met by the products of
   an RSA_PUBLIC job (315.5 cycles), whose ladder offers two independent
   products per step, and that is the figure listed above.
-- `make pnr` does not exist yet, and the synthesized netlist has not been
-  simulated, neither with a top-level test nor from unknown state in
-  Icarus.
-- Test gaps that remain: no concurrent assertion ties a product's bank
-  to the bank its job pinned (only the exponentiation controller's unit
-  testbench compares them), the private corner cases do not run at every
-  size (bases 0 and 1 and e = 1 and all ones only at 1,024 bits, N-1 up
-  to 2,048 bits, N at the top of its size at 1,024, 2,048 and 4,096
-  bits), and `abort_load` accepts OK or ABORTED without showing that its
-  abort landed in mid-load.
 - A job of a small size class running beside jobs of a large class gets
   its products at the round-robin rate of the lane arbiter, one product
   per slot in turn, so its short products wait behind the long ones and
   it runs several times slower than alone. This follows from the
   specification's arbitration and has not been measured by a test.
 - An RSA_PRIVATE job that passes its verify takes about 4,100 cycles more
-  (large build, test `top_large_crt_timing`, measured in `make test`
-  before it moved to `make test-long`) than one that fails it, for the final conversion and write. This shows only the
-  outcome, which the status reports anyway.
-- The specification does not state the outcome where two requests meet
-  in one cycle: an AXI4-Lite read and write together (a CPL_DATA read with
-  a CPL_POP write), a write-one-to-clear of ERROR or IRQ_STAT.OVERFLOW in
-  the cycle a refused push sets it, a CPL_POP in the cycle a completion is
-  queued, and an abort accepted in the cycle a commit swaps or a job
-  issues.
+  (large build, test `top_large_crt_timing`, measured before it moved to
+  `make test-long`) than one that fails it, for the final conversion and
+  write. This shows only the outcome, which the status reports anyway.
+- The Fermat engine of key setup returns to idle from its one unused
+  state encoding without reporting done, so a fault that put it there
+  would hang the load. Key setup's other state machines end the load and
+  zeroize instead.
+- Review findings not yet folded: `sjp_exp_products.v` (709 lines) is not
+  split, the converter front ends of the exponentiation controller are
+  not yet one module, and the key setup and controller benches do not
+  use the shared sequencer harness of `dv/unit/common`.
