@@ -128,6 +128,18 @@ known failure, in about 31 minutes on 8 cores. The bound checkers in
   contexts loading beside signing ones, zeroization after a commit, abort
   with the completion queue full, abort beside busy neighbours, random
   traffic with aborts) are described in `dv/testplan.rst`.
+- Requests that meet in one cycle are driven at the exact edge by a timed
+  mode of the host driver (`same_cycle_registers`, `same_cycle_ready`,
+  `same_cycle_abort`). Where an internal event cannot be placed from the
+  ports, a checker assertion covers the case, and `dv/testplan.rst`
+  names it. The residue tests (`private_residues`, `reset_residues`,
+  `slot_residues`) read the working RAM, the redundant store and the key
+  store through backdoor probes after every kind of ending of a private
+  load and job, and after reset. `abort_load` shows its load LOADING
+  before the abort, and `abort_after_load` covers an abort that arrives
+  after the load has finished. A checker assertion in every top-level
+  run ties each product's bank, at its grant, at the sequencer's
+  acceptance and while it runs, to the bank its job pinned at issue.
 - `scripts/gen_vectors.py` writes the keys, CRT parameters and PKCS#1
   v1.5 signatures in `dv/tests/cases/` with the cryptography package, for
   every size and for corner keys (N at the top of its size, e = 3, e =
