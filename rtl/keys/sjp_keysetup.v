@@ -207,7 +207,6 @@ module sjp_keysetup (
 
   localparam KS_BANK_BASE_W = KS_ADDR_W + 1;
   localparam RS_END_W = RS_W + 1;
-  localparam SCALAR_WORDS = BANKS * BANK_SCALARS;
 
   reg [2:0] state;
   reg [1:0] owner;
@@ -680,7 +679,7 @@ module sjp_keysetup (
           zero_ks_addr <= {KS_BANK_BASE_W{1'b0}};
           zero_ks_end  <= KS_DEPTH[KS_BANK_BASE_W-1:0] - 1'b1;
           zero_rs_addr <= {RS_END_W{1'b0}};
-          zero_rs_end  <= RS_BANK_BASE[RS_END_W-1:0] + SCALAR_WORDS[RS_END_W-1:0] - 1'b1;
+          zero_rs_end  <= RS_DEPTH[RS_END_W-1:0] - 1'b1;
         end
       end
       if (zero_finished) zero_busy <= 1'b0;
