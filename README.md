@@ -194,15 +194,15 @@ the block's specified figures.
 
 | figure | build | measured | target | measured by |
 | --- | --- | --- | --- | --- |
-| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | large | 389,662 | 450,000 | test `top_large_perf_crt_2048` |
-| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,381,837 | 1,600,000 | test `top_small_perf_crt_2048` |
-| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.5 | 340 | test `top_large_perf_product_2048` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | large | 389,668 | 450,000 | test `top_large_perf_crt_2048` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,381,846 | 1,600,000 | test `top_small_perf_crt_2048` |
+| 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.4 | 340 | test `top_large_perf_product_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,158.5 | | test `top_small_perf_product_2048` |
 | key setup of a 2,048-bit private key with 15 contexts running 4,096-bit jobs, worst of 65 | large | 11,798 | 25,000 | test `top_large_perf_crt_key_setup_loaded` |
 | busy context's product rate while another context loads and commits 2,048-bit private keys, share of its unloaded rate | large | 0.65 or more | 0.5 | test `top_large_perf_crt_key_setup_loaded` |
-| key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,448 | 25,000 | test `top_large_perf_key_setup_loaded` |
-| busy context's product rate while another context loads and commits 2,048-bit public keys, share of its unloaded rate | large | 0.75 or more | 0.5 | test `top_large_perf_half_rate` |
-| the same, three busy contexts | small | 0.70 or more | 0.5 | test `top_small_perf_half_rate` |
+| key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,873 | 25,000 | test `top_large_perf_key_setup_loaded` |
+| busy context's product rate while another context loads and commits 2,048-bit public keys, share of its unloaded rate | large | 0.74 or more | 0.5 | test `top_large_perf_half_rate` |
+| the same, three busy contexts | small | 0.69 or more | 0.5 | test `top_small_perf_half_rate` |
 | busy context's job rate while two other contexts load and commit 2,048-bit keys (one public, one private), share of its unloaded rate | large | 0.98 or more | 0.5 | test `top_large_two_loaders` |
 | the same | small | 0.98 or more | 0.5 | test `top_small_two_loaders` |
 | busy context's product rate while another context's load and job are aborted, share of its unloaded rate | large | 0.99 or more | 0.5 | test `top_large_abort_neighbours` |
@@ -268,6 +268,25 @@ not changed and was run once.
 In the block `prod_ready` now comes from a register in the arbiter
 through one AND gate with the request, so the controller's request logic
 gets about the 3.1 ns that the unit run keeps outside its port.
+
+The context manager was restructured so that every context and bank
+field is set from its own one-hot selection. `make synth-unit
+TOP=sjp_ctxmgr` measured it before and after, and it is now mapped with
+ABC's area script like every other unit (the script stopped on the old
+structure).
+
+| figure | before | after |
+| --- | --- | --- |
+| Yosys generic cells (`synth -noabc`) | 187,623 | 66,409 |
+| flip-flops | 6,299 | 6,170 |
+| mapped cells | 135,659 (speed script) | 103,942 (area script) |
+| cell area | 1.68 mm² | 1.29 mm² |
+| worst setup slack, slow corner | +0.326 ns | +0.618 ns |
+| worst hold slack, fast corner | +0.017 ns | +0.017 ns |
+
+Both worst setup paths are the unit's own port-to-port path from
+`job_prg_ready` to `prod_ready`, which the SDC budgets at 30% of the cycle
+on each side. The registered grant removes that path in the block.
 
 The netlist that `make netlist` simulates is the small build, synthesized
 the same way by `syn/synth.sh sjp_top small` (`make netlist` runs it when
