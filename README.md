@@ -105,9 +105,12 @@ cannot carry. It has not been run on this tree.
 
 `dv/tests.list` names every test, and `make test` builds each with
 Verilator and runs it with assertions on, from random initial state, on a
-fixed seed, and writes its coverage data. The last full run, before
-two of its tests moved to `make test-long`, passed all 114 tests with no
-known failure, in about 31 minutes on 8 cores. The bound checkers in
+fixed seed, and writes its coverage data. The list has 129 tests. In a
+clean-clone `.ci/run` of the tree just before the last changes, the 120
+tests that had run passed, apart from the two `slot_residues` tests
+(known failures) and the two `reset_residues` tests, which found the
+unused padding of the redundant store not cleared. That was fixed, and
+`reset_residues` and `private_residues` passed on the fix. The bound checkers in
 `dv/checkers/` hold the concurrent assertions of every unit.
 
 - Unit testbenches for the lane array, the sequencer with the lane array,
@@ -159,17 +162,21 @@ known failure, in about 31 minutes on 8 cores. The bound checkers in
 - `make coverage` merges the data of every passing test and requires 90%
   of the line points and of the branch points of the RTL, after the
   exclusions in `dv/coverage_exclusions.list`, and every cover point in
-  the data and in `dv/testplan.rst` hit. The last run measured
-  98.8% of the line points and 98.7% of the branch points, and hit all 47
-  cover points.
+  the data and in `dv/testplan.rst` hit. The data of those 120 tests
+  measured 98.4% of the line points and 98.2% of the branch points, and
+  hit all 50 cover points.
 - `dv/mutants.tsv` lists 30 deliberate one-line faults, which
   `make mutants` applies to copies of the RTL and runs against their
-  tests. The last run (9 minutes on 8 cores) killed 27 rows and proved
-  rows 2 and 22 equivalent with eqy, and row 16 is waived with its
-  reason. Rows whose lines have left the RTL were dropped, and rows 32 to
-  36 were drawn in their place with the same script. Row 34 was dropped
-  in turn, because its line sat in key setup's conversion bus-error path,
-  which could never be taken and was removed. Rows 28 to 30, in the host
+  tests. The last full run (9 minutes on 8 cores, on an earlier tree)
+  killed 27 rows, proved rows 2 and 22 equivalent with eqy, and waived
+  row 16 with its reason. Rows whose lines have left the RTL were
+  dropped, and rows 32 to 36 were drawn in their place with the same
+  script. Row 34 was dropped in turn, because its line sat in key setup's
+  conversion bus-error path, which could never be taken and was removed.
+  Rows 16 and 25 left with their lines (a redundant reset of the forward
+  converter and a line of the old context manager), and rows 37 and 38
+  were drawn in their place. They have not been run yet, and the eqy
+  proof of row 22 has not been rerun on its moved line. Rows 28 to 30, in the host
   port, each ran a list of top-level tests and now run the one test that
   killed them in `make mutants` (`top_large_rsa_public_1024` and
   `top_large_registers`).
@@ -434,8 +441,12 @@ feature not yet built.
   `make test`, and the test runs whose processor time has been measured
   (53 of 112) add up to 2,800 seconds. From those figures a 2-core run
   comes to about 80 to 93 minutes before the tests added since, which
-  add about CI_NEW_CPU processor-seconds, so it may not fit in 90
-  minutes. CI_8CORE_LINE
+  add about 1,000 to 1,500 processor-seconds, so it may not fit in 90
+  minutes.
+  A clean-clone run of `.ci/run` with `JOBS=8` on a machine shared with
+  other builds had built every model and run 120 of the tests of a tree
+  just before the last changes when it had to be stopped, so no 8-core
+  figure is given either.
 - The private corner cases above 2,048 bits in the large build (bases 0,
   1 and N-1, e = 1 and e of 64 ones, the tests
   `top_large_private_corner_sizes_*` in `dv/tests_long.list`) run only in
