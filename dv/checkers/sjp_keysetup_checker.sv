@@ -278,13 +278,13 @@ module sjp_keysetup_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       zero_busy && ks_rs_valid |-> ks_rs_data == 32'd0 && int'(ks_rs_addr[RS_W-1:0]) >= rs_low &&
       int'(ks_rs_addr[RS_W-1:0]) < rs_low +
-      (zero_with_cram ? BANK_SCALARS : RS_BANK_BASE + BANKS * BANK_SCALARS));
+      (zero_with_cram ? BANK_SCALARS : RS_DEPTH));
   a_zero_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
       zero_finished |->
       cram_writes == (zero_with_cram ? BANK_WORDS : 0) &&
       ks_writes == (zero_with_cram ? KS_BANK_WORDS : KS_DEPTH) &&
-      rs_writes == (zero_with_cram ? BANK_SCALARS : RS_BANK_BASE + BANKS * BANK_SCALARS));
+      rs_writes == (zero_with_cram ? BANK_SCALARS : RS_DEPTH));
 
   // wipes
   localparam [1:0] ISSUER_ENGINE = 2'd0;
