@@ -205,7 +205,7 @@ the block's specified figures.
 | RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,381,846 | 1,600,000 | test `top_small_perf_crt_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.4 | 340 | test `top_large_perf_product_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,158.5 | | test `top_small_perf_product_2048` |
-| key setup of a 2,048-bit private key with 15 contexts running 4,096-bit jobs, worst of 65 | large | 11,798 | 25,000 | test `top_large_perf_crt_key_setup_loaded` |
+| key setup of a 2,048-bit private key with 15 contexts running 4,096-bit jobs, worst of 63 | large | 13,115 | 25,000 | test `top_large_perf_crt_key_setup_loaded` |
 | busy context's product rate while another context loads and commits 2,048-bit private keys, share of its unloaded rate | large | 0.65 or more | 0.5 | test `top_large_perf_crt_key_setup_loaded` |
 | key setup of a 2,048-bit public key with 15 contexts running 4,096-bit jobs | large | 4,873 | 25,000 | test `top_large_perf_key_setup_loaded` |
 | busy context's product rate while another context loads and commits 2,048-bit public keys, share of its unloaded rate | large | 0.74 or more | 0.5 | test `top_large_perf_half_rate` |
