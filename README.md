@@ -484,4 +484,6 @@ feature not yet built.
 - Review findings not yet folded: `sjp_exp_products.v` (709 lines) is not
   split, the converter front ends of the exponentiation controller are
   not yet one module, and the key setup and controller benches do not
-  use the shared sequencer harness of `dv/unit/common`.
+  use the shared sequencer harness of `dv/unit/common`. The scripts are
+  still longer than a few short files (`scripts/mutants.py` went from
+  1,152 to 716 lines, and `syn/` gained the layout and netlist scripts).
