@@ -221,8 +221,8 @@ the block's specified figures.
 | 2,048-bit product, dependent chain in one slot | large | 349 | | test `seq_large` |
 | 1,024-bit product, four independent streams over three job slots | large | 91 | | test `seq_large` |
 | 1,024-bit product (class 4), independent products | small | 325 | | test `seq_small` |
-| table build and working memory clear after reset | large | 50,623 | | test `keys_large` |
-| table build and working memory clear after reset | small | 59,761 | | test `keys_small` |
+| table build and working memory clear after reset | large | 50,622 | | test `keys_large` |
+| table build and working memory clear after reset | small | 59,760 | | test `keys_small` |
 
 ## Synthesis
 
