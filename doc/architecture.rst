@@ -563,7 +563,7 @@ figure                                                    large   small   tests
 clear of a private job's vectors, no other traffic        136     222     ``keys_large``, ``keys_small``
 clear of a private job's vectors, every job slot busy     314     546     ``keys_large``, ``keys_small``
 2,048-bit private key load, its clear included            7,867           ``keys_private_large``
-reset to READY, table build and clear                     50,623  59,761  ``keys_large``, ``keys_small``
+reset to READY, table build and clear                     50,622  59,760  ``keys_large``, ``keys_small``
 ========================================================= ======= ======= ===========================
 
 Not cleared are the temporaries and redundant script words of the three
