@@ -38,7 +38,10 @@ stem="$build/tests/$(basename "$list" .list)"
 rules="$stem.mk"
 models="$stem.models"
 : > "$models"
+# bash's time keyword writes each build's and run's seconds (wall, user, system)
 {
+  echo "SHELL := /bin/bash"
+  echo "export TIMEFORMAT := %R %U %S"
   echo ".PHONY: all"
   echo "all:"
 } > "$rules"
@@ -57,17 +60,17 @@ while IFS='|' read -r name top params sources runargs vflags; do
     cat >> "$rules" << EOF
 $objdir/V$top:
 	@echo "build $top-$key"
-	@$verilate $arguments -Mdir $objdir > $objdir.build.log 2>&1
-	+@\$(MAKE) -s -C $objdir -f V$top.mk V$top $compile >> $objdir.build.log 2>&1
+	@{ time { $verilate $arguments -Mdir $objdir > $objdir.build.log 2>&1 && \\
+	  \$(MAKE) -s -C $objdir -f V$top.mk V$top $compile >> $objdir.build.log 2>&1; }; } 2> $objdir.time
 EOF
   fi
   cat >> "$rules" << EOF
 all: run-$name
 .PHONY: run-$name
 run-$name: $objdir/V$top
-	@rm -f $build/tests/$name.dat; timeout 1200 $objdir/V$top +verilator+rand+reset+2 \\
+	@rm -f $build/tests/$name.dat; { time { timeout 1200 $objdir/V$top +verilator+rand+reset+2 \\
 	  $runargs +verilator+coverage+file+$build/tests/$name.dat > $build/tests/$name.log 2>&1; \\
-	  echo \$\$? > $build/tests/$name.rc; echo "ran $name"
+	  echo \$\$? > $build/tests/$name.rc; }; } 2> $build/tests/$name.time; echo "ran $name"
 EOF
 done < "$list"
 if [[ ${#names[@]} -eq 0 ]]; then
@@ -80,6 +83,9 @@ for name in "${names[@]}"; do rm -f "$build/tests/$name.rc"; done
 start=$(date +%s)
 make -k -j "$jobs" -f "$rules" all > "$stem.log" 2>&1
 echo "built and ran ${#names[@]} tests in $(($(date +%s) - start)) s on $jobs cores"
+cpu() { cat "$@" 2> /dev/null | awk '{s += $2 + $3} END {printf "%d", s}'; }
+echo "processor time: $(cpu $(cut -d'|' -f2 "$models" | sort -u | sed 's/$/.time/')) s in model builds," \
+  "$(cpu $(for name in "${names[@]}"; do echo "$build/tests/$name.time"; done)) s in runs"
 
 passed=0
 failed=0
