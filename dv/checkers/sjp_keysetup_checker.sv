@@ -86,7 +86,8 @@ module sjp_keysetup_checker #(
     input logic wipe_ready,
     input logic wipe_done,
     input logic fence_owner_valid,
-    input logic fence_owner_ready
+    input logic fence_owner_ready,
+    input logic fermat_fault
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -355,6 +356,11 @@ module sjp_keysetup_checker #(
   a_wipe_done_after_job :
   assert property (@(posedge clk) disable iff (!rst_n) wipe_done |-> $past(job_busy, 2));
 
+  // The unused state encoding of either Fermat engine, which ends its run with
+  // a fault, is never reached in normal operation.
+  a_fermat_state_named :
+  assert property (@(posedge clk) disable iff (!rst_n) !fermat_fault);
+
   // cover points
   c_wipe_beside_load :
   cover property (@(posedge clk) disable iff (!rst_n) wipe_accept && owner == OWNER_LOAD);
@@ -459,5 +465,7 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .wipe_ready(wipe_ready),
     .wipe_done(wipe_done),
     .fence_owner_valid(fence_owner_valid),
-    .fence_owner_ready(fence_owner_ready)
+    .fence_owner_ready(fence_owner_ready),
+    .fermat_fault(load_engine.ops.fermat.state == 2'd3 || load_engine.ops.fermat.fm_fault ||
+                  table_engine.fermat.state == 2'd3 || table_engine.fermat.fm_fault)
 );

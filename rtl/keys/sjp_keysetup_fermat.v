@@ -16,6 +16,7 @@ module sjp_keysetup_fermat #(
     fm_abort,
     fm_busy,
     fm_done,
+    fm_fault,
     fm_chain,
     fm_group,
     fm_row,
@@ -47,6 +48,7 @@ module sjp_keysetup_fermat #(
   input wire fm_abort;
   output wire fm_busy;
   output reg fm_done;
+  output reg fm_fault;
 
   output reg [7:0] fm_chain;
   output reg [4:0] fm_group;
@@ -95,9 +97,11 @@ module sjp_keysetup_fermat #(
       fm_group <= 5'd0;
       fm_row <= 4'd0;
       fm_done <= 1'b0;
+      fm_fault <= 1'b0;
       aborted <= 1'b0;
     end else begin
-      fm_done <= 1'b0;
+      fm_done  <= 1'b0;
+      fm_fault <= 1'b0;
       case (state)
         ST_IDLE: begin
           if (fm_start) begin
@@ -156,7 +160,13 @@ module sjp_keysetup_fermat #(
             aborted <= 1'b1;
           end
         end
-        default: state <= ST_IDLE;
+        // An unused encoding can only come from a fault. We end the run with
+        // done and a fault, so the client does not wait forever.
+        default: begin
+          state <= ST_IDLE;
+          fm_done <= 1'b1;
+          fm_fault <= 1'b1;
+        end
       endcase
     end
   end

@@ -303,6 +303,7 @@ module sjp_keysetup_load (
   wire step_const_write = (state == ST_CONST_WRITE);
   wire step_drain_fence = (state == ST_DRAIN_FENCE);
   wire fm_done;
+  wire fm_fault;
   wire fm_op_valid;
   wire const_r2_next;
   wire [2:0] const_next;
@@ -319,6 +320,7 @@ module sjp_keysetup_load (
       .lo_fermat(fm_active),
       .lo_fermat_start(fm_start),
       .lo_fermat_done(fm_done),
+      .lo_fermat_fault(fm_fault),
       .lo_stop(stopping),
       .lo_const_word(step_const_word),
       .lo_const_write(step_const_write),
@@ -543,6 +545,9 @@ module sjp_keysetup_load (
             if (fm_done) begin
               if (stopping) begin
                 ld_status <= ST_ABORTED;
+                state <= ST_DRAIN;
+              end else if (fm_fault) begin
+                ld_status <= ST_KEY_INVALID;
                 state <= ST_DRAIN;
               end else begin
                 state <= ST_CONST_WORD;

@@ -8,6 +8,7 @@ module sjp_keysetup_load_ops (
     lo_fermat,
     lo_fermat_start,
     lo_fermat_done,
+    lo_fermat_fault,
     lo_stop,
     lo_const_word,
     lo_const_write,
@@ -56,6 +57,7 @@ module sjp_keysetup_load_ops (
   input lo_fermat;
   input lo_fermat_start;
   output lo_fermat_done;
+  output lo_fermat_fault;
   input lo_stop;
 
   input lo_const_word;
@@ -155,6 +157,7 @@ module sjp_keysetup_load_ops (
       // chains are addressed by group and row
       .fm_busy(),
       .fm_done(lo_fermat_done),
+      .fm_fault(lo_fermat_fault),
       .fm_chain(),
       /* verilator lint_on PINCONNECTEMPTY */
       .fm_group(fm_group),

@@ -86,6 +86,7 @@ module sjp_keysetup_table #(
 
   // Fermat engine
   wire fm_done;
+  wire fm_fault;
   wire [7:0] fm_chain;
   wire [4:0] fm_group;
   wire [3:0] fm_row;
@@ -116,6 +117,7 @@ module sjp_keysetup_table #(
       .fm_busy(),
       /* verilator lint_on PINCONNECTEMPTY */
       .fm_done(fm_done),
+      .fm_fault(fm_fault),
       .fm_chain(fm_chain),
       .fm_group(fm_group),
       .fm_row(fm_row),
@@ -306,9 +308,10 @@ module sjp_keysetup_table #(
             end
           end
 
-          // one inversion per target row
+          // One inversion per target row. A faulted inversion leaves the
+          // table unfinished, so the block never reports ready on a bad table.
           ST_INVERT: begin
-            if (fm_done) state <= ST_POST_LOOK;
+            if (fm_done) state <= fm_fault ? ST_IDLE : ST_POST_LOOK;
           end
 
           // Backward pass, one matrix word per step. A CWRITE reads the CWREG
@@ -377,7 +380,7 @@ module sjp_keysetup_table #(
             end
           end
           ST_SPLIT_RUN: begin
-            if (fm_done) state <= ST_SPLIT_WORD;
+            if (fm_done) state <= fm_fault ? ST_IDLE : ST_SPLIT_WORD;
           end
           ST_SPLIT_WORD: begin
             if (accept) begin
