@@ -393,7 +393,9 @@ module sjp_seq_slot_checker (
     long_returned,
     verify,
     prg_done,
-    prg_fail
+    prg_fail,
+    state_named,
+    fault
 );
   parameter FENCE_W = 3;
   parameter LONG_W = 5;
@@ -416,6 +418,8 @@ module sjp_seq_slot_checker (
   input logic verify;
   input logic prg_done;
   input logic prg_fail;
+  input logic state_named;
+  input logic fault;
 
   // short-fence count
   assert property (@(posedge clk) disable iff (!rst_n) fence_returned |-> fences != '0)
@@ -458,6 +462,11 @@ module sjp_seq_slot_checker (
   assert property (@(posedge clk) disable iff (!rst_n) prg_fail |-> prg_done && verify)
   else $error("slot %0d fail bit outside the done pulse of a VERIFY", slot_id);
 
+  // The unused step encodings, which end the program as failed, are never
+  // reached in normal operation.
+  assert property (@(posedge clk) disable iff (!rst_n) state_named && !fault)
+  else $error("slot %0d in an unused step encoding", slot_id);
+
 endmodule
 
 bind sjp_seq_slot sjp_seq_slot_checker #(
@@ -481,7 +490,9 @@ bind sjp_seq_slot sjp_seq_slot_checker #(
     .long_returned(long_returned),
     .verify(seq_verify),
     .prg_done(prg_done),
-    .prg_fail(prg_fail)
+    .prg_fail(prg_fail),
+    .state_named(seq_state <= S_VB),
+    .fault(seq_fault)
 );
 
 // Assertions of the redundant store's copy requests, bound into every instance

@@ -152,6 +152,7 @@ module sjp_seq_slot (
   // program constants
   reg seq_double;
   reg seq_verify;
+  reg seq_fault;
   reg [ROW_W-1:0] seq_class;
   reg [BOUND_W-1:0] seq_check_bound;
   reg [11:0] seq_tail_c_left;
@@ -377,7 +378,7 @@ module sjp_seq_slot (
   // hazard wait in time to issue in the write cycle of our last result.
   wire last_fence_returning = fence_returned && (seq_fences == {{(FENCE_W - 1) {1'b0}}, 1'b1});
   wire verdict_pending = seq_verify && !long_fences_clear;
-  wire program_finished = (seq_state == S_DRAIN) && rs_z_written && !verdict_pending &&
+  wire program_finished = (seq_state == S_DRAIN) && (rs_z_written || seq_fault) && !verdict_pending &&
       (fences_clear || last_fence_returning);
   assign slot_running = slot_busy && !program_finished;
 
@@ -474,6 +475,7 @@ module sjp_seq_slot (
       slot_start <= 1'b0;
       prg_done <= 1'b0;
       prg_fail <= 1'b0;
+      seq_fault <= 1'b0;
     end else begin
       slot_start <= 1'b0;
       prg_done   <= 1'b0;
@@ -529,19 +531,32 @@ module sjp_seq_slot (
       end
 
       case (seq_state)
-        S_IDLE:  if (accept) seq_state <= S_HAZARD;
+        S_IDLE: begin
+          if (accept) seq_state <= S_HAZARD;
+          seq_fault <= 1'b0;
+        end
         S_HAZARD:
         if (hazard_clear) begin
           seq_state  <= seq_verify ? S_VA : S_HL;
           slot_start <= 1'b1;
         end
         S_DRAIN:
-        if (fences_clear && rs_z_written && !verdict_pending) begin
+        if (fences_clear && (rs_z_written || seq_fault) && !verdict_pending) begin
           seq_state <= S_IDLE;
           prg_done  <= 1'b1;
-          prg_fail  <= seq_verify && check_fail;
+          prg_fail  <= (seq_verify && check_fail) || seq_fault;
         end
-        default: ;
+        S_HL, S_HR, S_MU, S_E1T, S_E1M, S_E1O, S_XA, S_XB, S_E2T, S_E2M, S_E2O, S_ZR, S_ZQ, S_ZT,
+            S_H2L, S_H2R, S_VA, S_VB:
+        ;
+
+        // An unused encoding can only come from a fault. We end the program
+        // through the drain with a failed verdict and without waiting for its
+        // redundant word, which may never come.
+        default: begin
+          seq_state <= S_DRAIN;
+          seq_fault <= 1'b1;
+        end
       endcase
     end
   end
