@@ -34,7 +34,8 @@ module sjp_revconv_checker #(
     digit_value,
     digit_c,
     reduce_valid,
-    reduce_negative
+    reduce_negative,
+    rec_fault
 );
 
   `include "sjp_params.vh"
@@ -70,6 +71,7 @@ module sjp_revconv_checker #(
   input logic [11:0] digit_c;
   input logic reduce_valid;
   input logic reduce_negative;
+  input logic rec_fault;
 
   // request handshakes hold their payload
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -197,6 +199,11 @@ module sjp_revconv_checker #(
       active && active_exact |-> !rc_ks_req_valid || rc_ks_req_write)
   else $error("modulus read in an exact conversion");
 
+  // The unused encoding of the reconstruction, which ends the conversion with
+  // an error, is never reached in normal operation.
+  assert property (@(posedge clk) disable iff (!rst_n) !rec_fault)
+  else $error("reconstruction in its unused state encoding");
+
 endmodule
 
 bind sjp_revconv sjp_revconv_checker #(
@@ -234,5 +241,6 @@ bind sjp_revconv sjp_revconv_checker #(
     .digit_value(u_mrc.mrc_result_s16),
     .digit_c(u_mrc.mrc_c_s16),
     .reduce_valid(u_recon.u_final.final_valid_g7 && u_recon.u_final.final_tail_g7),
-    .reduce_negative(u_recon.u_final.final_low_borrow[9])
+    .reduce_negative(u_recon.u_final.final_low_borrow[9]),
+    .rec_fault(u_recon.rec_fault || u_recon.rec_state == 3'd7)
 );

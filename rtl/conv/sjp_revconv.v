@@ -135,6 +135,7 @@ module sjp_revconv #(
   wire [WORD-1:0] rc_digit_rd_data;
   wire rc_rec_busy;
   wire rc_rec_result_ready;
+  wire rc_rec_fault;
   wire rc_rec_out_valid;
   wire [DWORD-1:0] rc_rec_out_data;
   wire rc_rec_ks_req_valid;
@@ -263,9 +264,17 @@ module sjp_revconv #(
           if (rc_stopping) rc_state <= ST_DRAIN;
           else if (rc_mrc_done) rc_state <= ST_BUILD;
         end
+        // A fault of the reconstruction ends the conversion through the
+        // drain with an error and nothing written.
         ST_BUILD: begin
-          if (rc_stopping) rc_state <= ST_DRAIN;
-          else if (rc_rec_result_ready) rc_state <= ST_WRITE;
+          if (rc_stopping) begin
+            rc_state <= ST_DRAIN;
+          end else if (rc_rec_fault) begin
+            rc_bus_error <= 1'b1;
+            rc_state <= ST_DRAIN;
+          end else if (rc_rec_result_ready) begin
+            rc_state <= ST_WRITE;
+          end
         end
         ST_WRITE: begin
           if (rc_wr_req_valid && rc_wr_req_ready) rc_write_requested <= 1'b1;
@@ -360,6 +369,7 @@ module sjp_revconv #(
       .rec_abort(rc_stopping || (rc_state == ST_DRAIN)),
       .rec_busy(rc_rec_busy),
       .rec_result_ready(rc_rec_result_ready),
+      .rec_fault(rc_rec_fault),
       .rec_digit_rd_en(rc_digit_rd_en),
       .rec_digit_rd_addr(rc_digit_rd_addr),
       .rec_digit_rd_data(rc_digit_rd_data),

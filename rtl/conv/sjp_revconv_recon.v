@@ -21,6 +21,7 @@ module sjp_revconv_recon #(
     rec_abort,
     rec_busy,
     rec_result_ready,
+    rec_fault,
     rec_digit_rd_en,
     rec_digit_rd_addr,
     rec_digit_rd_data,
@@ -77,6 +78,7 @@ module sjp_revconv_recon #(
   input rec_abort;
   output rec_busy;
   output rec_result_ready;
+  output reg rec_fault;
   output rec_digit_rd_en;
   output [CA_W-1:0] rec_digit_rd_addr;
   input [31:0] rec_digit_rd_data;
@@ -288,6 +290,7 @@ module sjp_revconv_recon #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_state <= ST_IDLE;
+      rec_fault <= 1'b0;
       horner_channel <= {CH_W{1'b0}};
       horner_length <= {CH_W{1'b0}};
       horner_cycle <= {CH_W{1'b0}};
@@ -297,6 +300,7 @@ module sjp_revconv_recon #(
       rec_ks_issued <= {(WORDS_W + 1) {1'b0}};
       rec_ks_received <= {(WORDS_W + 1) {1'b0}};
     end else begin
+      rec_fault <= 1'b0;
       if (rec_ks_accept || rec_exact_issue) rec_ks_issued <= rec_ks_issued + 1'b1;
       if (rec_ks_rsp_valid || rec_exact_tick) rec_ks_received <= rec_ks_received + 1'b1;
       if (rec_scan_start) begin
@@ -360,7 +364,12 @@ module sjp_revconv_recon #(
           ST_OUTPUT: begin
             if (final_finished) rec_state <= ST_IDLE;
           end
-          default: rec_state <= ST_IDLE;
+          // An unused encoding can only come from a fault, which we report
+          // so that the converter does not wait for a result.
+          default: begin
+            rec_state <= ST_IDLE;
+            rec_fault <= 1'b1;
+          end
         endcase
       end
     end
