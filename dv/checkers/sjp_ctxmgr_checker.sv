@@ -145,6 +145,13 @@ module sjp_ctxmgr_checker (
     return slot_state[bank*3+:3];
   endfunction
 
+  // slots whose state is one of the named encodings
+  logic [2*CONTEXTS-1:0] slot_state_known;
+  always_comb begin
+    for (int bank = 0; bank < 2 * CONTEXTS; bank++)
+      slot_state_known[bank] = state_of(bank) <= BANK_ZEROIZING;
+  end
+
   // slot states of the two cycles before
   logic [3*2*CONTEXTS-1:0] slot_state_last;
   logic [3*2*CONTEXTS-1:0] slot_state_older;
@@ -454,6 +461,13 @@ module sjp_ctxmgr_checker (
       slot_state_last[load_bank*3+:3] == BANK_READY)
   else
     $error("load into bank %0d started from state %0d", load_bank, slot_state_last[load_bank*3+:3]);
+
+  // The unused slot encodings, which retire or zeroize the slot, are never
+  // reached in normal operation.
+  a_slot_state_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &slot_state_known)
+  else $error("a bank slot in an unused state encoding");
 
   // Key setup takes a waiting zeroization before a waiting load
   a_zero_before_load :

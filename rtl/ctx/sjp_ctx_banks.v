@@ -189,6 +189,18 @@ module sjp_ctx_banks (
     for (next_b = 0; next_b < BANKS; next_b = next_b + 1) begin
       bank_now = slot_state[next_b*3+:3];
 
+      // An unused encoding can only come from a fault. We retire the slot,
+      // or zeroize it at once if no job holds it, so a load waiting for it
+      // can start.
+      if (bank_now > BANK_ZEROIZING) begin
+        if (slot_pinned[next_b] && !bank_unpin[next_b]) begin
+          slot_state_next[next_b*3+:3] = BANK_RETIRED;
+        end else begin
+          slot_state_next[next_b*3+:3] = BANK_ZEROIZING;
+          zero_request_next[next_b] = 1'b1;
+        end
+      end
+
       // job end
       if (bank_unpin[next_b]) begin
         slot_pinned_next[next_b] = 1'b0;
