@@ -460,3 +460,29 @@ and 41 the grant.
      - minor
      - The checker and the formal harness allow an offer to wait.
      - formal task ``arb``, checker ``a_offer_holds`` (lane arbiter)
+   * - 42
+     - The Fermat engine of key setup left its unused state encoding for
+       idle without done, so a fault there (an upset in the field) would
+       hang the load for good. The same held for an unused step of a
+       sequencer slot (its product never done), the unused state of the
+       reverse converter's reconstruction (the conversion waited for a
+       result forever) and an unused state of a bank slot (a load on its
+       context never started).
+     - hang (fault only)
+     - Each unused encoding now ends its work with an error and releases
+       what waits on it, as key setup's own state machines already did. The
+       Fermat engine reports done with a fault, the load drains and ends
+       KEY_INVALID, and its bank is zeroized. A faulted inversion of the
+       table build leaves READY at 0. A sequencer slot drains and reports
+       its program done and failed. The reconstruction reports a fault,
+       and the converter drains and ends with its error bit set, which a
+       job's result conversion reports as BUS_ERROR (the scratch
+       conversions of a private job do not read it). A bank slot is
+       retired, or zeroized at once if no job holds it.
+     - checkers ``a_fermat_state_named`` (key setup), ``a_slot_state_named``
+       (context manager) and the unused-encoding assertions of the
+       sequencer slot and reverse converter checkers, which show that
+       normal operation never reaches these arms. Tests ``keys_*``,
+       ``seq_*``, ``revconv_*``, ``ctxmgr_*`` and
+       ``top_*_private_key_invalid`` pass with the change. No test forces
+       an unused encoding.

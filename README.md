@@ -477,10 +477,14 @@ feature not yet built.
   (large build, test `top_large_crt_timing`, measured before it moved to
   `make test-long`) than one that fails it, for the final conversion and
   write. This shows only the outcome, which the status reports anyway.
-- The Fermat engine of key setup returns to idle from its one unused
-  state encoding without reporting done, so a fault that put it there
-  would hang the load. Key setup's other state machines end the load and
-  zeroize instead.
+- Two unused state encodings, which only a fault can reach, still hang
+  their work: a command entry of the context manager in its unused phase
+  never completes, and a job slot of the lane arbiter in its unused state
+  never reports its product done. A sequencer slot that finds itself in an
+  unused step ends its product as failed, but only the fail bit of a
+  VERIFY product is read, so an RSA_PUBLIC job would complete OK with a
+  wrong result, and key setup does not see the service slot's fail bit.
+  A fault in the table build leaves READY at 0 until the next reset.
 - Review findings not yet folded: `sjp_exp_products.v` (709 lines) is not
   split, the converter front ends of the exponentiation controller are
   not yet one module, and the key setup and controller benches do not
