@@ -484,5 +484,6 @@ and 41 the grant.
        sequencer slot and reverse converter checkers, which show that
        normal operation never reaches these arms. Tests ``keys_*``,
        ``seq_*``, ``revconv_*``, ``ctxmgr_*`` and
-       ``top_*_private_key_invalid`` pass with the change. No test forces
-       an unused encoding.
+       ``top_*_private_key_invalid`` and the formal tasks ``banks``,
+       ``states``, ``order`` and ``progress`` pass with the change. No test
+       forces an unused encoding.
