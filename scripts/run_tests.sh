@@ -26,8 +26,14 @@ tree_key=$(cat rtl/*.f rtl/include/* rtl/*/*.v dv/checkers/*.sv dv/unit/*/*.sv d
 # slower.
 verilate="verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style"
 verilate+=" --x-assign unique --x-initial unique -j 1 --output-groups 0 -fno-inline-funcs-eager"
-verilate+=" -fno-expand $coverage -F rtl/sjp.f"
+verilate+=" -fno-expand $coverage"
 compile="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Verilator's runtime objects are the same for every model, so we compile them
+# once from an empty module and copy them into each model's folder. They are
+# dated after the copy, because make would otherwise rebuild them from the
+# model's newer makefile.
+runtime="$build/obj/runtime-$(echo "$verilate $compile $(verilator --version)" | md5sum | cut -c1-8)"
 
 # One make rule per model and per test, so that make -j keeps every core busy,
 # the compiler joining its jobserver. make starts the runs in list order, so the
@@ -44,13 +50,20 @@ models="$stem.models"
   echo "export TIMEFORMAT := %R %U %S"
   echo ".PHONY: all"
   echo "all:"
+  echo "$runtime/done:"
+  echo "	@mkdir -p $runtime && printf 'module sjp_runtime;\\ninitial #1 \$\$finish;\\nendmodule\\n' \\"
+  echo "	  > $runtime/sjp_runtime.v"
+  echo "	@{ time { $verilate $runtime/sjp_runtime.v --top-module sjp_runtime -Mdir $runtime \\"
+  echo "	  > $runtime.build.log 2>&1 && \$(MAKE) -s -C $runtime -f Vsjp_runtime.mk $compile \\"
+  echo "	  \$\$(sed -n 's/^  \\(verilated[a-z_]*\\) \\\\\$\$/\\1.o/p' $runtime/Vsjp_runtime_classes.mk) \\"
+  echo "	  >> $runtime.build.log 2>&1; }; } 2> $runtime.time && touch \$@"
 } > "$rules"
 while IFS='|' read -r name top params sources runargs vflags; do
   name=$(trim "$name")
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ "$name" =~ $filter ]] || continue
   top=$(trim "$top")
-  arguments=$(trim "$vflags $params $sources dv/checkers/*.sv --top-module $top")
+  arguments=$(trim "-F rtl/sjp.f $vflags $params $sources dv/checkers/*.sv --top-module $top")
   key=$(echo "$tree_key $arguments $coverage" | md5sum | cut -c1-12)
   objdir="$build/obj/$top-$key"
   names+=("$name")
@@ -58,9 +71,10 @@ while IFS='|' read -r name top params sources runargs vflags; do
   echo "$name|$objdir|$top|$verilate $arguments|$compile|$(trim "$runargs")" >> "$models"
   if ! grep -q "^$objdir/V$top:" "$rules"; then
     cat >> "$rules" << EOF
-$objdir/V$top:
+$objdir/V$top: $runtime/done
 	@echo "build $top-$key"
 	@{ time { $verilate $arguments -Mdir $objdir > $objdir.build.log 2>&1 && \\
+	  cp $runtime/verilated*.o $runtime/verilated*.d $objdir/ && touch $objdir/verilated*.o && \\
 	  \$(MAKE) -s -C $objdir -f V$top.mk V$top $compile >> $objdir.build.log 2>&1; }; } 2> $objdir.time
 EOF
   fi
@@ -84,7 +98,7 @@ start=$(date +%s)
 make -k -j "$jobs" -f "$rules" all > "$stem.log" 2>&1
 echo "built and ran ${#names[@]} tests in $(($(date +%s) - start)) s on $jobs cores"
 cpu() { cat "$@" 2> /dev/null | awk '{s += $2 + $3} END {printf "%d", s}'; }
-echo "processor time: $(cpu $(cut -d'|' -f2 "$models" | sort -u | sed 's/$/.time/')) s in model builds," \
+echo "processor time: $(cpu $runtime.time $(cut -d'|' -f2 "$models" | sort -u | sed 's/$/.time/')) s in model builds," \
   "$(cpu $(for name in "${names[@]}"; do echo "$build/tests/$name.time"; done)) s in runs"
 
 passed=0
