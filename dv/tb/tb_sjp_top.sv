@@ -387,6 +387,8 @@ module tb_sjp_top;
       "same_cycle_abort": test_same_cycle_abort();
       "private_residues": test_private_residues();
       "slot_residues": test_slot_residues();
+      "slot_residue_endings": test_slot_residue_endings();
+      "private_neighbour": test_private_neighbour();
       "reset_residues": test_reset_residues();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
