@@ -235,13 +235,14 @@ task automatic slot_check_after(string what, int earlier[RESIDUE_KINDS]);
                          what, words[k], residue_kind_name(k), earlier[k]));
 endtask
 
-// Words left by an earlier case have been reported with it, so we reset and
-// load the key again to judge each ending on clear slots
+// Temporaries left by the case before have failed it already. A reset clears
+// the working RAM that holds them, so we reset and load the key again to judge
+// each ending on its own.
 task automatic slot_case_start(int c, sjp_key key, string what, output int earlier[RESIDUE_KINDS]);
   residue_slot_words(earlier);
-  if (residue_total(earlier) == 0) return;
-  $display("%s: %0d job slot words left from the case before, reset first", what,
-           residue_total(earlier));
+  if (earlier[7] == 0) return;
+  $display("%s: %0d job slot temporaries left from the case before, reset first", what,
+           earlier[7]);
   apply_reset();
   env.wait_ready(READY_LIMIT);
   env.load_and_commit(c, key);
@@ -259,8 +260,13 @@ task automatic test_slot_residue_endings();
   sjp_cmd job;
   bad_dp.dp = good.dp ^ (big_t'(1) << 7);
   env.wait_ready(READY_LIMIT);
+  residue_slot_words(words);
+  $display("job slots at READY: %0d temporaries, %0d script register words", words[7], words[8]);
   env.load_and_commit(c, good);
   env.drain(DRAIN_LONG, "key");
+  residue_slot_words(words);
+  $display("job slots after the key load: %0d temporaries, %0d script register words", words[7],
+           words[8]);
 
   // INPUT_RANGE, the input equal to N
   slot_case_start(c, good, "private job INPUT_RANGE", earlier);
