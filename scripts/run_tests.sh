@@ -116,7 +116,8 @@ for name in "${names[@]}"; do
   else
     result="see $log"
   fi
-  if [[ -n "${known[$name]:-}" ]]; then
+  # a known failure must still build, or its failure says nothing
+  if [[ -n "${known[$name]:-}" && -x "${binary[$name]}" ]]; then
     echo "KNOWN $name: ${known[$name]} ($result)"
     known_count=$((known_count + 1))
   else
