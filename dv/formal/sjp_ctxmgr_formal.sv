@@ -228,7 +228,10 @@ module sjp_ctxmgr_formal (
       .job_prg_desc(job_prg_desc),
       .job_prg_ready(job_prg_ready),
       .job_prg_done(job_prg_done),
-      .job_prg_fail(job_prg_fail)
+      .job_prg_fail(job_prg_fail),
+      // the hold is proved on the lane arbiter alone
+      .job_hold_request({JOB_SLOTS{1'b0}}),
+      .job_hold_grant()
   );
 
   // Handshake events

@@ -65,7 +65,9 @@ module sjp_ctxmgr (
     job_prg_desc,
     job_prg_ready,
     job_prg_done,
-    job_prg_fail
+    job_prg_fail,
+    job_hold_request,
+    job_hold_grant
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -155,6 +157,10 @@ module sjp_ctxmgr (
   input [JOB_SLOTS-1:0] job_prg_ready;
   input [JOB_SLOTS-1:0] job_prg_done;
   input [JOB_SLOTS-1:0] job_prg_fail;
+
+  // job slots held empty for key setup's wipe
+  input [JOB_SLOTS-1:0] job_hold_request;
+  output [JOB_SLOTS-1:0] job_hold_grant;
 
   localparam DEPTH = 16;
   localparam INDEX_W = 4;
@@ -662,11 +668,8 @@ module sjp_ctxmgr (
       .job_prg_ready(job_prg_ready),
       .job_prg_done(job_prg_done),
       .job_prg_fail(job_prg_fail),
-      // no slot is held yet
-      .job_hold_request({JOB_SLOTS{1'b0}}),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .job_hold_grant()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .job_hold_request(job_hold_request),
+      .job_hold_grant(job_hold_grant)
   );
 
 endmodule

@@ -29,6 +29,8 @@ module sjp_keysetup (
     wipe_ctx,
     wipe_ready,
     wipe_done,
+    job_hold_request,
+    job_hold_grant,
     slot_scrub,
     svc_prg_valid,
     svc_prg_desc,
@@ -112,6 +114,8 @@ module sjp_keysetup (
   input [CTX_W-1:0] wipe_ctx;
   output wipe_ready;
   output reg wipe_done;
+  output [JOB_SLOTS-1:0] job_hold_request;
+  input [JOB_SLOTS-1:0] job_hold_grant;
   output [SLOTS-1:0] slot_scrub;
 
   output svc_prg_valid;
@@ -487,6 +491,8 @@ module sjp_keysetup (
   wire setup_finished;
   /* verilator lint_off UNUSEDSIGNAL */
   // the setup wipe names no job slot
+  wire [SLOTS-1:0] setup_hold;
+  wire [SLOTS-1:0] setup_scrub;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sjp_keysetup_wipe #(
@@ -505,6 +511,7 @@ module sjp_keysetup (
       .wp_ks_enable(1'b0),
       .wp_ks_first({KS_ADDR_W{1'b0}}),
       .wp_ks_last({KS_ADDR_W{1'b0}}),
+      .wp_slots({SLOTS{1'b0}}),
       .wp_busy(setup_busy),
       .wp_done(setup_finished),
       .wp_op_valid(setup_op_valid),
@@ -519,7 +526,10 @@ module sjp_keysetup (
       .wp_ks_valid(),
       .wp_ks_addr(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .wp_ks_ready(1'b0)
+      .wp_ks_ready(1'b0),
+      .slot_hold(setup_hold),
+      .slot_grant({SLOTS{1'b0}}),
+      .slot_scrub(setup_scrub)
   );
 
   wire setup_idle = !setup_busy && !setup_start;
@@ -571,8 +581,8 @@ module sjp_keysetup (
     end
   end
 
-  // Job wipe: a private job's vectors, their redundant entries and the
-  // context's key store scratch area.
+  // Job wipe: a private job's vectors, their redundant entries, the context's
+  // key store scratch area, then the temporaries of each job slot in turn.
   reg job_start;
   reg [WADDR_W-1:0] job_wram_first;
   reg [RS_W-1:0] job_rs_first;
@@ -580,6 +590,9 @@ module sjp_keysetup (
   wire job_busy;
   wire job_finished;
   /* verilator lint_off UNUSEDSIGNAL */
+  // the service slot is cleared with the load
+  wire [SLOTS-1:0] job_hold;
+  wire [SLOTS-1:0] job_scrub;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [WADDR_W-1:0] context_first = {{(WADDR_W - CTX_W) {1'b0}}, wipe_ctx} * CONTEXT_WORDS;
   wire [RS_W-1:0] context_rs_first = {{(RS_W - CTX_W) {1'b0}}, wipe_ctx} * CONTEXT_ENTRIES;
@@ -602,6 +615,7 @@ module sjp_keysetup (
       .wp_ks_enable(1'b1),
       .wp_ks_first(job_ks_first),
       .wp_ks_last(job_ks_first + SCRATCH_WORDS - 1'b1),
+      .wp_slots({1'b0, {JOB_SLOTS{1'b1}}}),
       .wp_busy(job_busy),
       .wp_done(job_finished),
       .wp_op_valid(job_op_valid),
@@ -613,7 +627,10 @@ module sjp_keysetup (
       .wp_rs_ready(job_rs_ready),
       .wp_ks_valid(job_ks_valid),
       .wp_ks_addr(job_ks_addr),
-      .wp_ks_ready(job_ks_ready)
+      .wp_ks_ready(job_ks_ready),
+      .slot_hold(job_hold),
+      .slot_grant({1'b0, job_hold_grant}),
+      .slot_scrub(job_scrub)
   );
 
   assign wipe_ready = ready && !job_busy && !job_start;
@@ -637,8 +654,10 @@ module sjp_keysetup (
   end
 
   // The service slot is idle while its own load is wiped, so the m_r words
-  // of the load's last products are cleared then.
-  assign slot_scrub   = {setup_busy && (setup_kind == WIPE_LOAD), {JOB_SLOTS{1'b0}}};
+  // of the load's last products are cleared then. A job slot is cleared while
+  // the lane arbiter holds it empty for a job's wipe.
+  assign job_hold_request = job_hold[JOB_SLOTS-1:0];
+  assign slot_scrub = {setup_busy && (setup_kind == WIPE_LOAD), job_scrub[JOB_SLOTS-1:0]};
 
   // A load aborted while its slot is cleared never starts the engine, so its
   // key type comes from the status.

@@ -1,6 +1,8 @@
 // Working memory wipe of key setup. A request names a range of working RAM
-// words, a range of redundant-store entries and a range of key store words.
-// We write zeros over the three ranges on three ports at once and end with a
+// words, a range of redundant-store entries, a range of key store words and a
+// set of job slots whose temporaries are cleared too. We write zeros over the
+// three ranges on three ports at once, then clear the temporaries of each
+// named slot once the lane arbiter has reserved it for us, and end with a
 // fenced no-op, so done means every zero has landed.
 module sjp_keysetup_wipe (
     clk,
@@ -14,6 +16,7 @@ module sjp_keysetup_wipe (
     wp_ks_enable,
     wp_ks_first,
     wp_ks_last,
+    wp_slots,
     wp_busy,
     wp_done,
     wp_op_valid,
@@ -25,7 +28,10 @@ module sjp_keysetup_wipe (
     wp_rs_ready,
     wp_ks_valid,
     wp_ks_addr,
-    wp_ks_ready
+    wp_ks_ready,
+    slot_hold,
+    slot_grant,
+    slot_scrub
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -49,6 +55,7 @@ module sjp_keysetup_wipe (
   input wp_ks_enable;
   input [KS_ADDR_W-1:0] wp_ks_first;
   input [KS_ADDR_W-1:0] wp_ks_last;
+  input [SLOTS-1:0] wp_slots;
   output wp_busy;
   output reg wp_done;
 
@@ -65,6 +72,16 @@ module sjp_keysetup_wipe (
   output [KS_ADDR_W-1:0] wp_ks_addr;
   input wp_ks_ready;
 
+  output reg [SLOTS-1:0] slot_hold;
+  input [SLOTS-1:0] slot_grant;
+  output [SLOTS-1:0] slot_scrub;
+
+  localparam SLOT_W = 2;
+  localparam SLOT_WORDS = SLOT_VECS * VEC_WORDS;
+  localparam [31:0] SLOT_BASE_FULL = VEC_SLOT_BASE * VEC_WORDS;
+  localparam [31:0] SLOT_WORDS_FULL = SLOT_WORDS;
+  localparam [WADDR_W-1:0] SLOT_BASE = SLOT_BASE_FULL[WADDR_W-1:0];
+  localparam [WADDR_W-1:0] SLOT_STRIDE = SLOT_WORDS_FULL[WADDR_W-1:0];
 
   // The zero words land in the accumulator that no raw engine of key setup
   // uses, so an open two-term sum of a load survives an op of ours between
@@ -72,14 +89,19 @@ module sjp_keysetup_wipe (
   localparam [31:0] WIPE_ACC_FULL = ACCS - 1;
   localparam [ACC_W-1:0] WIPE_ACC = WIPE_ACC_FULL[ACC_W-1:0];
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_RANGE = 2'd1;
-  localparam [1:0] ST_FENCE_OP = 2'd2;
-  localparam [1:0] ST_FENCE_WAIT = 2'd3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_RANGE = 3'd1;
+  localparam [2:0] ST_SLOT_NEXT = 3'd2;
+  localparam [2:0] ST_SLOT_HOLD = 3'd3;
+  localparam [2:0] ST_SLOT = 3'd4;
+  localparam [2:0] ST_FENCE_OP = 3'd5;
+  localparam [2:0] ST_FENCE_WAIT = 3'd6;
 
-  reg [1:0] state;
+  reg [2:0] state;
   reg [WADDR_W-1:0] wram_address;
   reg [WADDR_W-1:0] wram_last;
+  reg [SLOTS-1:0] slots_left;
+  reg [SLOT_W-1:0] slot;
   reg fence_seen;
   reg rs_busy;
   reg [RS_W-1:0] rs_address;
@@ -90,9 +112,13 @@ module sjp_keysetup_wipe (
 
   wire op_accept = wp_op_valid && wp_op_ready;
   wire wram_end = (wram_address == wram_last);
+  wire [SLOT_W-1:0] slot_first = (slots_left[0]) ? 2'd0 : (slots_left[1]) ? 2'd1 :
+      (slots_left[2]) ? 2'd2 : 2'd3;
+  wire [WADDR_W-1:0] slot_base = SLOT_BASE + {{(WADDR_W - SLOT_W) {1'b0}}, slot} * SLOT_STRIDE;
 
   assign wp_busy = (state != ST_IDLE) || rs_busy || ks_busy;
-  assign wp_op_valid = (state == ST_RANGE) || (state == ST_FENCE_OP);
+  assign slot_scrub = (state == ST_SLOT) ? slot_hold : {SLOTS{1'b0}};
+  assign wp_op_valid = (state == ST_RANGE) || (state == ST_SLOT) || (state == ST_FENCE_OP);
   assign wp_rs_valid = rs_busy;
   assign wp_rs_addr = rs_address;
   assign wp_ks_valid = ks_busy;
@@ -118,12 +144,15 @@ module sjp_keysetup_wipe (
     end
   end
 
-  // working RAM
+  // working RAM and slot temporaries
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
       wram_address <= {WADDR_W{1'b0}};
       wram_last <= {WADDR_W{1'b0}};
+      slots_left <= {SLOTS{1'b0}};
+      slot <= {SLOT_W{1'b0}};
+      slot_hold <= {SLOTS{1'b0}};
       fence_seen <= 1'b0;
       wp_done <= 1'b0;
     end else begin
@@ -134,13 +163,46 @@ module sjp_keysetup_wipe (
             state <= ST_RANGE;
             wram_address <= wp_wram_first;
             wram_last <= wp_wram_last;
+            slots_left <= wp_slots;
           end
         end
 
         ST_RANGE: begin
           if (op_accept) begin
             wram_address <= wram_address + 1'b1;
-            if (wram_end) state <= ST_FENCE_OP;
+            if (wram_end) state <= ST_SLOT_NEXT;
+          end
+        end
+
+        // A reserved slot is free in the lane arbiter, so no program still
+        // reads its temporaries and none is offered to it.
+        ST_SLOT_NEXT: begin
+          if (slots_left == {SLOTS{1'b0}}) begin
+            state <= ST_FENCE_OP;
+          end else begin
+            state <= ST_SLOT_HOLD;
+            slot <= slot_first;
+            slot_hold[slot_first] <= 1'b1;
+            slots_left[slot_first] <= 1'b0;
+          end
+        end
+        ST_SLOT_HOLD: begin
+          if (slot_grant[slot]) begin
+            state <= ST_SLOT;
+            wram_address <= slot_base;
+            wram_last <= slot_base + SLOT_STRIDE - 1'b1;
+          end
+        end
+
+        // A later program of the slot issues after our last op and writes a
+        // temporary before it reads it, so the hold ends without a fence.
+        ST_SLOT: begin
+          if (op_accept) begin
+            wram_address <= wram_address + 1'b1;
+            if (wram_end) begin
+              state <= ST_SLOT_NEXT;
+              slot_hold <= {SLOTS{1'b0}};
+            end
           end
         end
 

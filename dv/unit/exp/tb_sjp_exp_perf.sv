@@ -127,8 +127,9 @@ module tb_sjp_exp_perf;
   wire [RS_W-1:0] wipe_rs_addr;
   wire wipe_ks_valid;
   wire [KS_ADDR_W-1:0] wipe_ks_addr;
-  // the context wipe names no job slot
-  wire [SLOTS-1:0] slot_scrub = '0;
+  wire [SLOTS-1:0] slot_hold;
+  wire [JOB_SLOTS-1:0] slot_grant;
+  wire [SLOTS-1:0] slot_scrub;
   wire [31:0] wipe_ctx_full = 32'(wipe_req_ctx);
   wire [LANES-1:0] fc_wr_valid;
   wire [LANES*WADDR_W-1:0] fc_wr_addr;
@@ -244,6 +245,7 @@ module tb_sjp_exp_perf;
       .wp_ks_enable(1'b1),
       .wp_ks_first(KS_ADDR_W'(KS_SCRATCH_BASE + wipe_ctx_full * KS_SCRATCH_WORDS)),
       .wp_ks_last(KS_ADDR_W'(KS_SCRATCH_BASE + (wipe_ctx_full + 1) * KS_SCRATCH_WORDS - 1)),
+      .wp_slots({1'b0, {JOB_SLOTS{1'b1}}}),
       .wp_busy(wipe_busy),
       .wp_done(wipe_done),
       .wp_op_valid(wipe_op_valid),
@@ -255,7 +257,10 @@ module tb_sjp_exp_perf;
       .wp_rs_ready(ks_rs_ready),
       .wp_ks_valid(wipe_ks_valid),
       .wp_ks_addr(wipe_ks_addr),
-      .wp_ks_ready(ks_req_ready[0] && !tb_ks_valid)
+      .wp_ks_ready(ks_req_ready[0] && !tb_ks_valid),
+      .slot_hold(slot_hold),
+      .slot_grant({1'b0, slot_grant}),
+      .slot_scrub(slot_scrub)
   );
 
   assign fc_req_valid[1] = 1'b0;
@@ -283,8 +288,8 @@ module tb_sjp_exp_perf;
       .job_prg_desc(prg_desc),
       .job_prg_ready(prg_ready),
       .job_prg_done(prg_done),
-      .job_hold_request('0),
-      .job_hold_grant()
+      .job_hold_request(slot_hold[JOB_SLOTS-1:0]),
+      .job_hold_grant(slot_grant)
   );
 
   sjp_seq #(

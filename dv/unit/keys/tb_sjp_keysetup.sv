@@ -61,6 +61,8 @@ module tb_sjp_keysetup;
   logic [CTX_W-1:0] wipe_ctx = '0;
   wire wipe_ready;
   wire wipe_done;
+  wire [JOB_SLOTS-1:0] job_hold_request;
+  logic [JOB_SLOTS-1:0] job_hold_grant = '0;
   wire [SLOTS-1:0] slot_scrub;
 
   wire svc_prg_valid;
@@ -172,6 +174,8 @@ module tb_sjp_keysetup;
       .wipe_ctx(wipe_ctx),
       .wipe_ready(wipe_ready),
       .wipe_done(wipe_done),
+      .job_hold_request(job_hold_request),
+      .job_hold_grant(job_hold_grant),
       .slot_scrub(slot_scrub),
       .svc_prg_valid(svc_prg_valid),
       .svc_prg_desc(svc_prg_desc),
@@ -869,13 +873,21 @@ module tb_sjp_keysetup;
     return d;
   endfunction
 
+  // Lane arbiter stand-in for the wipe's hold: a slot is held only once its
+  // product is done, and takes no product while it is asked for or held.
+  logic [JOB_SLOTS-1:0] job_in_use = '0;
+  always @(posedge clk) begin
+    job_in_use <= (job_in_use & ~job_prg_done) | (job_prg_valid & job_prg_ready);
+    job_hold_grant <= job_hold_request & (job_hold_grant | ~(job_prg_valid | job_in_use));
+  end
+
   for (genvar slot_g = 0; slot_g < JOB_SLOTS; slot_g++) begin : g_jobs
     initial begin
       forever begin
         bit taken;
         int waited;
         @(negedge clk);
-        if (!jobs_on) continue;
+        if (!jobs_on || job_hold_request[slot_g] || job_hold_grant[slot_g]) continue;
         waited = 0;
         job_prg_desc[slot_g*PRG_W+:PRG_W] = job_descriptor(slot_g);
         job_prg_valid[slot_g] = 1'b1;
@@ -1078,6 +1090,38 @@ module tb_sjp_keysetup;
     check(bad == 0, $sformatf("%s: %0d scratch words not zero", what, bad));
   endtask
 
+  // temporaries of the job slots and the m_r words of their scripts
+  wire [JOB_SLOTS-1:0] job_script_zero;
+  for (genvar slot_g = 0; slot_g < JOB_SLOTS; slot_g++) begin : g_script
+    assign job_script_zero[slot_g] = dut_seq.u_redundant.g_slot[slot_g].rc_x == 0 &&
+        dut_seq.u_redundant.g_slot[slot_g].rc_y == 0 &&
+        dut_seq.u_redundant.g_slot[slot_g].rc_x2 == 0 &&
+        dut_seq.u_redundant.g_slot[slot_g].rc_y2 == 0 &&
+        dut_seq.u_redundant.g_slot[slot_g].rc_n == 0 &&
+        dut_seq.u_redundant.g_slot[slot_g].rc_h == 0 &&
+        dut_seq.u_redundant.g_slot[slot_g].rc_s == 0 &&
+        dut_seq.u_redundant.g_slot[slot_g].rc_sigma == 0 &&
+        dut_seq.u_redundant.g_slot[slot_g].rc_z == 0 &&
+        dut_seq.u_redundant.g_slot[slot_g].rc_q == 0;
+  end
+
+  localparam int JobSlotFirst = VEC_SLOT_BASE * VEC_WORDS;
+  localparam int JobSlotLast = (VEC_SLOT_BASE + JOB_SLOTS * SLOT_VECS) * VEC_WORDS - 1;
+
+  function automatic int job_slot_words();
+    int found = 0;
+    for (int l = 0; l < LANES; l++) begin
+      for (int a = JobSlotFirst; a <= JobSlotLast; a++) if (wram_image[l][0][a] != 0) found++;
+    end
+    return found;
+  endfunction
+
+  task automatic check_job_slots_wiped(string what);
+    check_wram_zero({what, ", job slot temporaries"}, JobSlotFirst, JobSlotLast);
+    for (int s = 0; s < JOB_SLOTS; s++)
+      check(job_script_zero[s], $sformatf("%s: m_r words of job slot %0d not cleared", what, s));
+  endtask
+
   // Products fill a context's vectors, then the wipe clears them, first
   // while products of another context keep every job slot busy, then on
   // idle lanes.
@@ -1104,9 +1148,12 @@ module tb_sjp_keysetup;
     jobs_on = 1'b0;
     while (dut_seq.slot_busy[JOB_SLOTS-1:0] != '0) @(negedge clk);
 
+    snap_wram();
+    check(job_slot_words() != 0, "products left no temporary in the job slots");
     run_wipe(0, cycles);
     $display("MEASURE wipe_cycles=%0d", cycles);
     check_context_wiped(0, "wipe on idle lanes");
+    check_job_slots_wiped("wipe on idle lanes");
   endtask
 
   // at least one word of the vector at word address first is not zero
