@@ -43,6 +43,7 @@ module sjp_ctxmgr_checker (
     job_prg_ready,
     job_prg_desc,
     job_prg_done,
+    job_hold_grant,
     abort_valid,
     entry_valid,
     entry_wait,
@@ -115,6 +116,7 @@ module sjp_ctxmgr_checker (
   input [JOB_SLOTS-1:0] job_prg_valid;
   input [JOB_SLOTS-1:0] job_prg_ready;
   input [JOB_SLOTS*PRG_W-1:0] job_prg_desc;
+  input [JOB_SLOTS-1:0] job_hold_grant;
   input [JOB_SLOTS-1:0] job_prg_done;
   input abort_valid;
   input [15:0] entry_valid;
@@ -184,6 +186,12 @@ module sjp_ctxmgr_checker (
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_job_slot
     assert property (hold(job_prg_valid[s], job_prg_ready[s]))
     else $error("job_prg_valid[%0d] dropped", s);
+
+    // a slot held for key setup's wipe takes no program
+    a_held_slot_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        job_hold_grant[s] |-> !(job_prg_valid[s] && job_prg_ready[s]))
+    else $error("job slot %0d took a program while held", s);
   end
 
   genvar g;
@@ -769,6 +777,7 @@ bind sjp_ctxmgr sjp_ctxmgr_checker #(
     .job_prg_ready(job_prg_ready),
     .job_prg_desc(job_prg_desc),
     .job_prg_done(job_prg_done),
+    .job_hold_grant(job_hold_grant),
     .abort_valid(abort_valid),
     .entry_valid(entry_valid),
     .entry_wait(entry_wait),

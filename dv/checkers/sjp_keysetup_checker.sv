@@ -79,6 +79,9 @@ module sjp_keysetup_checker #(
     input logic [15:0] job_ks_first,
     input logic job_ks_valid,
     input logic job_rs_valid,
+    input logic [3:0] job_hold_request,
+    input logic [3:0] job_hold_grant,
+    input logic [3:0] slot_scrub,
     input logic wipe_table_done,
     input logic wipe_load_done,
     input logic load_finished,
@@ -319,9 +322,32 @@ module sjp_keysetup_checker #(
       wipe_address <= setup_wram_last[WADDR_W-1:0]);
   a_wipe_job_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wipe_zero_op && issuer != ISSUER_SETUP |->
+      wipe_zero_op && issuer != ISSUER_SETUP && job_hold_request == '0 |->
       int'(wipe_address) >= int'(job_wram_first) &&
       int'(wipe_address) < int'(job_wram_first) + CTX_VECS * VEC_WORDS);
+
+  // job slots: one at a time, only during a job's wipe, and only the held
+  // slot's temporaries once the lane arbiter has granted it
+  int held_slot;
+  always_comb begin
+    held_slot = 0;
+    for (int s = 0; s < JOB_SLOTS; s++) if (job_hold_request[s]) held_slot = s;
+  end
+  wire hold_one_job_slot = $onehot0(job_hold_request) && job_hold_request[3:JOB_SLOTS] == '0;
+  a_hold_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_one_job_slot);
+  a_hold_in_wipe :
+  assert property (@(posedge clk) disable iff (!rst_n) job_hold_request != '0 |-> job_busy);
+  a_wipe_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wipe_zero_op && issuer != ISSUER_SETUP && job_hold_request != '0 |->
+      job_hold_grant[held_slot] &&
+      int'(wipe_address) >= (VEC_SLOT_BASE + held_slot * SLOT_VECS) * VEC_WORDS &&
+      int'(wipe_address) < (VEC_SLOT_BASE + (held_slot + 1) * SLOT_VECS) * VEC_WORDS);
+  a_scrub_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_scrub[JOB_SLOTS-1:0] != '0 |->
+      slot_scrub[JOB_SLOTS-1:0] == (job_hold_request[JOB_SLOTS-1:0] & job_hold_grant[JOB_SLOTS-1:0]));
   // the sequencer takes no raw op while the service slot runs a program
   a_wipe_quiet_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wipe_accept |-> !load_prg_pending);
@@ -358,6 +384,9 @@ module sjp_keysetup_checker #(
   // cover points
   c_wipe_beside_load :
   cover property (@(posedge clk) disable iff (!rst_n) wipe_accept && owner == OWNER_LOAD);
+  c_wipe_slot_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_hold_request != '0 && job_hold_grant == '0);
   c_wipe_held_off :
   cover property (@(posedge clk) disable iff (!rst_n)
       port_op_valid && !port_op_ready && issuer != ISSUER_ENGINE);
@@ -452,6 +481,9 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .job_ks_first(16'(job_ks_first)),
     .job_ks_valid(job_ks_valid),
     .job_rs_valid(job_rs_valid),
+    .job_hold_request(4'(job_hold_request)),
+    .job_hold_grant(4'(job_hold_grant)),
+    .slot_scrub(4'(slot_scrub)),
     .wipe_table_done(wipe_table_done),
     .wipe_load_done(wipe_load_done),
     .load_finished(ld_finish),
