@@ -82,6 +82,8 @@ module tb_sjp_ctxmgr;
   logic [JOB_SLOTS-1:0] job_prg_ready;
   logic [JOB_SLOTS-1:0] job_prg_done;
   logic [JOB_SLOTS-1:0] job_prg_fail;
+  logic [JOB_SLOTS-1:0] job_hold_request;
+  wire [JOB_SLOTS-1:0] job_hold_grant;
 
   sjp_ctxmgr #(
       .LANES(LANES),
@@ -147,7 +149,9 @@ module tb_sjp_ctxmgr;
       .job_prg_desc(job_prg_desc),
       .job_prg_ready(job_prg_ready),
       .job_prg_done(job_prg_done),
-      .job_prg_fail(job_prg_fail)
+      .job_prg_fail(job_prg_fail),
+      .job_hold_request(job_hold_request),
+      .job_hold_grant(job_hold_grant)
   );
 
   // Results
@@ -257,6 +261,43 @@ module tb_sjp_ctxmgr;
   int seq_accepted[CONTEXTS];
   int seq_most_held[CONTEXTS];
   int seq_joint_dones = 0;
+
+  // Key setup's wipe stand-in: it asks for one job slot at a time, keeps it
+  // a few cycles once granted and lets it go.
+  bit hold_on = 0;
+  int hold_slot = -1;
+  int hold_left = 0;
+  int hold_grants = 0;
+  int hold_waits = 0;
+  logic [JOB_SLOTS-1:0] hold_request_before = '0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_hold_request <= '0;
+      hold_slot = -1;
+    end else begin
+      // the grant is registered, so it follows the request of the cycle before
+      if ((job_prg_valid & job_prg_ready & job_hold_grant) != '0)
+        error("a held job slot took a program");
+      if ((job_hold_grant & ~hold_request_before) != '0) error("hold granted without a request");
+      if (hold_slot < 0) begin
+        if (hold_on && $urandom_range(39) == 0) begin
+          hold_slot = $urandom_range(JOB_SLOTS - 1);
+          hold_left = $urandom_range(40, 1);
+          job_hold_request <= JOB_SLOTS'(1) << hold_slot;
+        end
+      end else if (job_hold_grant[hold_slot]) begin
+        hold_left--;
+        if (hold_left == 0) begin
+          hold_grants++;
+          job_hold_request <= '0;
+          hold_slot = -1;
+        end
+      end else begin
+        hold_waits++;
+      end
+    end
+    hold_request_before = job_hold_request;
+  end
 
   // Lane arbiter reference
   int rr_last = CONTEXTS - 1;
@@ -1124,6 +1165,21 @@ module tb_sjp_ctxmgr;
     wait_idle();
     seq_ready_percent = 100;
     check_test("program_order_slow_acceptance", e);
+
+    // job slots held empty on request between products of several contexts
+    e = errors;
+    hold_on = 1;
+    hold_grants = 0;
+    hold_waits = 0;
+    job(0, 40);
+    job(1, 40);
+    job(CONTEXTS - 1, 40);
+    wait_idle();
+    hold_on = 0;
+    while (job_hold_request != '0) @(posedge clk);
+    if (hold_grants < 5) error($sformatf("only %0d holds granted", hold_grants));
+    if (hold_waits == 0) error("no hold waited for a busy slot");
+    check_test("held_slots", e);
 
     // slots of one context finish in the same cycle, and every done still
     // reaches that context once
