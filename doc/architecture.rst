@@ -519,8 +519,10 @@ after a KEY_LOAD    the 12 setup vectors, the service slot's three
                     temporaries, the redundant store entries of the setup
                     vectors and the ``m_r`` words held in the service
                     slot's redundant script
-after RSA_PRIVATE   the context's 11 vectors, their redundant store entries
-                    and the context's key store scratch area
+after RSA_PRIVATE   the context's 11 vectors, their redundant store
+                    entries, the context's key store scratch area, the
+                    three temporaries of every job slot and the ``m_r``
+                    words held in each job slot's redundant script
 =================== =======================================================
 
 The clears run whatever the status. A load counts as running until its
@@ -541,6 +543,20 @@ once offered stays offered until it is taken, and a queue of issuers
 sends each returning long fence to the engine, the setup wipe or the job
 wipe.
 
+After its ranges a job's wipe takes the three job slots one at a time.
+It asks the lane arbiter to hold slot ``s``, and the arbiter grants the
+hold once the slot is free and then offers it no product. The slot's
+``3·VEC_WORDS`` zero writes go out as the wipe's raw operations while the
+sequencer clears the slot's redundant script words, and the hold is
+released when the last of those writes is taken. A later product issues
+after our writes and writes each temporary before it reads it, so the
+release needs no fence, and the wipe's closing fence covers the slots too.
+Under load the wipe waits for at most the product that each slot is
+running, and the other contexts lose one slot for ``3·VEC_WORDS`` raw
+operations at a time. On an idle block the job slots' part adds about 100
+cycles to the completion of a private job in the large build and about
+180 in the small one.
+
 We write zeros directly rather than run a product by a zero vector,
 because such a product does not give zeros in the left base. There
 ``z = K1·(m - q) + K1·t`` with ``q = t = 0`` reduces to a pseudo-residue
@@ -560,16 +576,15 @@ Measured figures, in cycles:
 ========================================================= ======= ======= ===========================
 figure                                                    large   small   tests
 ========================================================= ======= ======= ===========================
-clear of a private job's vectors, no other traffic        136     222     ``keys_large``, ``keys_small``
-clear of a private job's vectors, every job slot busy     314     546     ``keys_large``, ``keys_small``
+clear after a private job, no other traffic               235     393     ``keys_large``, ``keys_small``
+clear after a private job, every job slot busy            762     2,391   ``keys_large``, ``keys_small``
 2,048-bit private key load, its clear included            7,867           ``keys_private_large``
-reset to READY, table build and clear                     50,622  59,760  ``keys_large``, ``keys_small``
+reset to READY, table build and clear                     50,623  59,761  ``keys_large``, ``keys_small``
 ========================================================= ======= ======= ===========================
 
-Not cleared are the temporaries and redundant script words of the three
-job slots, the lanes' per-slot accumulators and constant registers, and
-the internal RAMs of both converters, which hold digits of ``a_q`` and
-``h`` after step 5. The README lists them as known issues.
+Not cleared are the lanes' per-slot accumulators and constant registers
+and the internal RAMs of both converters, which hold digits of ``a_q``
+and ``h`` after step 5. The README lists them as known issues.
 
 Cycle budgets
 -------------
@@ -592,11 +607,11 @@ item                                          figure       target
 issue to issue (299 issue cycles)
 class-1 product, four independent streams,    91
 large (90 issue cycles, lanes 99% busy)
-RSA-2048 CRT, e = 65537, large: 4,096         389,662      450,000
+RSA-2048 CRT, e = 65537, large: 4,096         389,768      450,000
 class-1 products, the verify step (35
 products of 2,048 bits), conversions and
 Garner recombination
-RSA-2048 CRT, e = 65537, small: 4,096         1,381,837    1,600,000
+RSA-2048 CRT, e = 65537, small: 4,096         1,382,016    1,600,000
 products of class 4 and the verify step
 (35 products of class 8)
 ============================================= ============ ============

@@ -412,17 +412,18 @@ and 41 the grant.
      - starvation
      - The arbiter reserves a job slot for the clear only while it is
        free and never picks a reserved slot.
-     - formal task ``arb`` and the lane arbiter's checker (the hold). The job slots' temporaries are not cleared in this release (case 39), so no slot is held yet.
+     - formal task ``arb``, the lane arbiter's checker (the hold), checker ``a_held_slot_idle`` (context manager), tests ``ctxmgr_*`` (slots held at random) and ``top_*_slot_residues``
    * - 36
      - Job clears ran one at a time behind every held slot's current
        product, so under load a job's completion could wait tens of
        thousands of cycles, and a load waiting behind a job's clear lost
        most of the margin to 25,000 cycles.
      - missed target
-     - With case 35's fix a clear costs its own operations only, and
-       load clears preempt job clears. The extra completion latency is
-       measured and given in the architecture.
-     - tests ``keys_large`` and ``keys_small`` (136 and 222 cycles alone, 314 and 546 with every job slot busy) and ``top_large_perf_crt_key_setup_loaded``
+     - With case 35's fix a clear costs its own operations only, apart
+       from the product that each job slot is running when the clear
+       asks for it, and load clears preempt job clears. The extra
+       completion latency is measured and given in the architecture.
+     - tests ``keys_large`` and ``keys_small`` (235 and 393 cycles alone, 762 and 2,391 with every job slot busy) and ``top_large_perf_crt_key_setup_loaded``
    * - 37
      - An abort during the clear turned an OK or VERIFY_FAIL job into
        ABORTED, with a window that depended on other contexts' traffic.
@@ -437,13 +438,19 @@ and 41 the grant.
      - The slot stays LOADING until the clear is done.
      - checker ``a_load_reports_after_wipe``, tests ``top_*_abort_load`` and ``top_*_abort_after_load``
    * - 39
-     - The reverse converter's digit RAMs (a_q alone gives q from the
+     - The temporaries and redundant script words of the three job slots,
+       the reverse converter's digit RAMs (a_q alone gives q from the
        public result), the forward converter's state, and the lanes'
        per-slot accumulators and constant registers are not cleared after
        a private job, a load, a zeroization or a reset.
      - minor (no port reads them)
-     - None in this release. Listed in the README's known issues.
-     - none
+     - A private job's clear now takes the job slots one at a time. The
+       lane arbiter holds each slot empty once it is free, and the clear
+       then overwrites the slot's three temporaries and its script words
+       with zeros. The converters' internal RAMs and the lanes'
+       accumulators and constant registers are still not cleared and are
+       listed in the README's known issues.
+     - tests ``top_*_slot_residues`` and ``keys_*`` (job slots after a clear), checkers ``a_wipe_slot_range``, ``a_hold_in_wipe`` and ``a_scrub_held_slot`` (key setup)
    * - 40
      - With the grant registered, an abort at the edge of the pick could
        withdraw the request, and the slot would still offer the stale

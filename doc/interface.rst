@@ -209,9 +209,11 @@ a public key completes NO_KEY and reads nothing.
 
 Before the completion of an RSA_PRIVATE that issued on a private key is
 written, whatever its status, the block overwrites with zeros the
-context's working vectors, their redundant store entries and the
-context's key store scratch words. The status is decided before this
-clear starts, and an abort accepted after that point does not change it.
+context's working vectors, their redundant store entries, the context's
+key store scratch words, and the temporaries and redundant script words
+of the three job slots that every context shares. The status is decided
+before this clear starts, and an abort accepted after that point does not
+change it.
 Before the completion of a KEY_LOAD is written, whatever its status, key
 setup overwrites its own working vectors with zeros in the same way. No
 port reads these memories.

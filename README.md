@@ -47,8 +47,9 @@ clock on IHP SG13G2.
   a clear of the whole working RAM and redundant store before READY.
 - Working memory cleared after use: every KEY_LOAD overwrites its setup
   vectors, and every RSA_PRIVATE its context's vectors, their redundant
-  store entries and its key store scratch, with zeros before its
-  completion is written, whatever its status.
+  store entries, its key store scratch and the temporaries and redundant
+  script words of the three job slots, with zeros before its completion
+  is written, whatever its status.
 - The outcome of every pair of requests that can meet in one cycle is
   specified (`doc/interface.rst`, Requests in the same cycle) and checked
   by tests and checker assertions.
@@ -110,8 +111,10 @@ clean-clone `.ci/run` of the tree just before the last changes, the 120
 tests that had run passed, apart from the two `slot_residues` tests
 (known failures) and the two `reset_residues` tests, which found the
 unused padding of the redundant store not cleared. That was fixed, and
-`reset_residues` and `private_residues` passed on the fix. The bound checkers in
-`dv/checkers/` hold the concurrent assertions of every unit.
+`reset_residues` and `private_residues` passed on the fix. Both
+`slot_residues` tests pass since a private job clears the job slots too.
+The bound checkers in `dv/checkers/` hold the concurrent assertions of
+every unit.
 
 - Unit testbenches for the lane array, the sequencer with the lane array,
   key setup with the lanes, sequencer and key store (public and private
@@ -201,8 +204,8 @@ the block's specified figures.
 
 | figure | build | measured | target | measured by |
 | --- | --- | --- | --- | --- |
-| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | large | 389,668 | 450,000 | test `top_large_perf_crt_2048` |
-| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,381,846 | 1,600,000 | test `top_small_perf_crt_2048` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | large | 389,768 | 450,000 | test `top_large_perf_crt_2048` |
+| RSA-2048 CRT private operation, e = 65537, with conversions, push to completion | small | 1,382,016 | 1,600,000 | test `top_small_perf_crt_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | large | 315.4 | 340 | test `top_large_perf_product_2048` |
 | 2,048-bit Montgomery product, issue to issue, one context running RSA_PUBLIC | small | 1,158.5 | | test `top_small_perf_product_2048` |
 | key setup of a 2,048-bit private key with 15 contexts running 4,096-bit jobs, worst of 63 | large | 13,115 | 25,000 | test `top_large_perf_crt_key_setup_loaded` |
@@ -215,14 +218,14 @@ the block's specified figures.
 | busy context's product rate while another context's load and job are aborted, share of its unloaded rate | large | 0.99 or more | 0.5 | test `top_large_abort_neighbours` |
 | key setup of a 2,048-bit private key, no other traffic | large | 7,867 | | test `keys_private_large` |
 | key setup of a 2,048-bit public key, no other traffic | large | 3,695 | | test `keys_large` |
-| clear of a private job's vectors, no other traffic | large | 136 | | test `keys_large` |
-| clear of a private job's vectors, every job slot running products | large | 314 | | test `keys_large` |
+| clear of a private job's vectors and the job slots' temporaries, no other traffic | large | 235 | | test `keys_large` |
+| clear of a private job's vectors and the job slots' temporaries, every job slot running products | large | 762 | | test `keys_large` |
 | 2,048-bit product, ladder of two dependent products per step | large | 315 | | test `seq_large` |
 | 2,048-bit product, dependent chain in one slot | large | 349 | | test `seq_large` |
 | 1,024-bit product, four independent streams over three job slots | large | 91 | | test `seq_large` |
 | 1,024-bit product (class 4), independent products | small | 325 | | test `seq_small` |
-| table build and working memory clear after reset | large | 50,622 | | test `keys_large` |
-| table build and working memory clear after reset | small | 59,760 | | test `keys_small` |
+| table build and working memory clear after reset | large | 50,623 | | test `keys_large` |
+| table build and working memory clear after reset | small | 59,761 | | test `keys_small` |
 
 ## Synthesis
 
@@ -427,15 +430,11 @@ feature not yet built.
 - Some residues of private keys are not cleared (cases 28 and 39 of
   `doc/design_review.rst`). Reset, every key load and every private job
   clear their working vectors, redundant store entries and key store
-  scratch words, but the temporaries and redundant script words of the
-  three job slots, the lanes' per-slot accumulators and constant
-  registers, and the internal RAMs of both converters (digits of `a_q` and
-  `h` after a private job) keep the last values until they are
-  overwritten. No port reads them. The tests `top_large_slot_residues`
-  and `top_small_slot_residues` check the job slots and fail. The lane
-  arbiter already has the slot hold that this clear needs (a slot
-  reserved only while it is free, proved by the formal task `arb`), but
-  its request is tied to 0 until the clear is built.
+  scratch words, and a private job also clears the temporaries and
+  redundant script words of the three job slots. The lanes' per-slot
+  accumulators and constant registers and the internal RAMs of both
+  converters (digits of `a_q` and `h` after a private job) keep the last
+  values until they are overwritten. No port reads them.
 - CI has not been timed to its end on two cores. A 2-core run of an
   earlier tree spent 2,980 processor-seconds building the 18 models of
   `make test`, and the test runs whose processor time has been measured
