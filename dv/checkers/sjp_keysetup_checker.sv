@@ -345,10 +345,14 @@ module sjp_keysetup_checker #(
       job_hold_grant[held_slot] &&
       int'(wipe_address) >= (VEC_SLOT_BASE + held_slot * SLOT_VECS) * VEC_WORDS &&
       int'(wipe_address) < (VEC_SLOT_BASE + (held_slot + 1) * SLOT_VECS) * VEC_WORDS);
+  // after READY a job slot is scrubbed only while it is held for a wipe
   a_scrub_held_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_scrub[JOB_SLOTS-1:0] != '0 |->
+      ready && slot_scrub[JOB_SLOTS-1:0] != '0 |->
       slot_scrub[JOB_SLOTS-1:0] == (job_hold_request[JOB_SLOTS-1:0] & job_hold_grant[JOB_SLOTS-1:0]));
+  a_scrub_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ready && !$past(!rst_n) |-> slot_scrub[JOB_SLOTS-1:0] == '1);
   // the sequencer takes no raw op while the service slot runs a program
   a_wipe_quiet_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wipe_accept |-> !load_prg_pending);

@@ -655,9 +655,13 @@ module sjp_keysetup (
 
   // The service slot is idle while its own load is wiped, so the m_r words
   // of the load's last products are cleared then. A job slot is cleared while
-  // the lane arbiter holds it empty for a job's wipe.
+  // the lane arbiter holds it empty for a job's wipe, and every job slot
+  // before READY, because its script words keep their values through reset.
   assign job_hold_request = job_hold[JOB_SLOTS-1:0];
-  assign slot_scrub = {setup_busy && (setup_kind == WIPE_LOAD), job_scrub[JOB_SLOTS-1:0]};
+  assign slot_scrub = {
+    setup_busy && (setup_kind == WIPE_LOAD),
+    job_scrub[JOB_SLOTS-1:0] | {JOB_SLOTS{state == ST_INIT}}
+  };
 
   // A load aborted while its slot is cleared never starts the engine, so its
   // key type comes from the status.

@@ -223,6 +223,10 @@ task automatic test_reset_residues();
     tb_error($sformatf("%0d redundant store entries non-zero when READY is first read 1", rs_words));
   if (keystore_words != 0)
     tb_error($sformatf("%0d key store words non-zero when READY is first read 1", keystore_words));
+  residue_slot_words(words);
+  if (words[8] != 0)
+    tb_error($sformatf("%0d job slot script register words non-zero when READY is first read 1",
+                       words[8]));
 endtask
 
 // Job slot words at a completion, against the count from before the job
