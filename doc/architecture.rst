@@ -552,8 +552,12 @@ released when the last of those writes is taken. A later product issues
 after our writes and writes each temporary before it reads it, so the
 release needs no fence, and the wipe's closing fence covers the slots too.
 Under load the wipe waits for at most the product that each slot is
-running, and the other contexts lose one slot for ``3·VEC_WORDS`` raw
-operations at a time. On an idle block the job slots' part adds about 100
+running, and the other contexts lose one slot while its ``3·VEC_WORDS``
+zero writes go out. Those writes come last among the raw operations and
+wait while a service program runs, so a key load or a zeroization
+running at the same time keeps the held slot empty for as long as it
+takes, and the slots are taken in a fixed order, each after the product
+it is running. On an idle block the job slots' part adds about 100
 cycles to the completion of a private job in the large build and about
 180 in the small one.
 
