@@ -297,11 +297,12 @@ on each side. The registered grant removes that path in the block.
 
 The netlist that `make netlist` simulates is the small build, synthesized
 the same way by `syn/synth.sh sjp_top small` (`make netlist` runs it when
-`build/syn` holds no netlist of the small build). It measured 672,526
-standard cells in 8.81 mm² and 71 SRAM macros in 13.83 mm², a worst setup
-slack of +2.390 ns at the slow corner, and a worst hold slack of -0.292 ns
-at the fast corner and -0.652 ns at the slow corner (2,889 failing hold
-endpoints before clock-tree synthesis and hold repair).
+`build/syn` holds no netlist of the small build). On this tree that run
+took 45 minutes on 2 cores, and the netlist measured 669,281 standard
+cells in 8.79 mm² and 71 SRAM macros in 13.83 mm², a worst setup slack of
++2.390 ns at the slow corner, and a worst hold slack of -0.292 ns at the
+fast corner and -0.652 ns at the slow corner (2,889 failing hold endpoints
+before clock-tree synthesis and hold repair).
 
 ## Layout
 
@@ -394,29 +395,47 @@ checked result counts, and `make pnr` has not checked it yet.
 ### Netlist simulation
 
 `make netlist` simulates the synthesized netlist of the small build
-(LANES=8 CONTEXTS=4 MAX_BITS=2048) with the PDK's standard-cell Verilog
-models and the SRAM macro models in `dv/netlist/`. The large build's
-netlist, about three times as large, was not tried, because the small
-one already takes Verilator longer than this round of work allowed. The
-PDK's own SRAM models do read and write correctly in both simulators, but
-we use our own, which also turn unknown enables, unknown addresses and a
-read of a word being written through the other port into unknown data, so
-that unknowns in the netlist show up at the macro outputs.
+(LANES=8 CONTEXTS=4 MAX_BITS=2048) with the SRAM macro models in
+`dv/netlist/`, first in Icarus with the PDK's standard-cell Verilog models
+and then in Verilator. The PDK's own SRAM models do read and write
+correctly in both simulators, but we use our own, which also turn unknown
+enables, unknown addresses and a read of a word being written through the
+other port into unknown data, so that unknowns in the netlist show up at
+the macro outputs. The large build's netlist, about three times as large,
+was not tried.
 
 | Check | Simulator | Result, `make netlist` |
 | --- | --- | --- |
 | from unknown state, 16 cycles of reset, then 200 cycles with every input idle: irq and every AXI valid and ready output known in every cycle | Icarus | passed |
-| top-level test `rsa_public_1024` | Verilator | not finished |
+| top-level test `rsa_public_1024`: 12 completions checked, 10 results compared | Verilator | passed |
 
-Verilator ignores specify blocks, so the delayed copies of the flip-flop
-inputs in the PDK's cell models stay undriven and every flip-flop holds its
-initial value. `syn/netlist.sh` ties them to their pins in a copy of the
-models. The testbench is compiled from a copy that drops the backdoor
-probes of the zeroization tests, which read RAM models that the netlist
-does not have. The Verilator build of the 672,526-cell netlist had not
-finished when this was written. It needs about 6 GB and spends more than
-40 minutes on one core in elaboration before any C++ is compiled, so the
-test has not run yet.
+With the PDK's cell models, which are built from user-defined primitives
+and specify blocks, Verilator was still elaborating the netlist after 40
+minutes and 6 GB, and was stopped. `syn/netlist.sh` therefore has Yosys
+rewrite the netlist in Yosys's own gates first. Yosys reads the
+typical-corner Liberty file, so every cell gets the logic function of its
+Liberty description, and the flip-flops get theirs from the `ff` groups,
+asynchronous clear included. The cells are replaced inside the design's
+modules, which keep their hierarchy, and the SRAM macros stay black boxes
+for our models. The rewrite fails if a cell is left without a function, or
+if the flip-flops with an asynchronous reset do not number exactly as many
+as the flip-flop cells of the netlist (67,602). Verilator turns the 1.36
+million gates into some 290 MB of C++, which gcc compiles at -O0, because
+at -O1 a single file takes it about two minutes and the whole model more
+than two hours. The testbench is compiled from a copy that drops the
+backdoor probes of the zeroization tests, which read RAM models and
+registers that the netlist does not have.
+
+The figures below are those of one `make netlist` run with 2 cores on a
+machine that other builds kept at a load of about 20, so the wall times
+are long.
+
+| Step | Wall time | Processor time | Peak memory |
+| --- | --- | --- | --- |
+| Yosys rewrite in gates | 374 s | 311 s | 5,318 MB |
+| Verilator | 693 s | 674 s | 7,151 MB |
+| gcc -O0, 2 jobs | 756 s | 1,114 s | 1,389 MB |
+| test run, 2 ms of simulated time | 1,316 s | 1,311 s | 44 MB |
 
 ## Known issues
 
@@ -455,10 +474,13 @@ feature not yet built.
   runs at every size.
 - `make pnr` has passed on one unit, the AXI4 master. The lane's third
   run was still routing when this was written, and the other units of the
-  plan have not been laid out (see Layout). The top-level test on the
-  synthesized netlist (`make netlist`) has not run, because Verilator had
-  not finished building the small build's netlist after 25 minutes. The
-  reset check from unknown state in Icarus passes.
+  plan have not been laid out (see Layout).
+- The top-level test on the synthesized netlist (`make netlist`) takes
+  about an hour on a loaded machine. Its Verilator part built in 30
+  minutes (2,100 processor-seconds) and ran in 22 minutes, and the
+  Icarus reset check before it took about 6 minutes. Only
+  `rsa_public_1024` runs on the netlist, and the large build's netlist
+  has not been simulated.
 - `make synth` has not been rerun since the lane arbiter's registered
   grant, the context manager's restructure and the residue clear, so the
   whole-block figures in Synthesis are from the tree before them, and
