@@ -188,7 +188,8 @@ EOF
 
 # every section present
 for section in "standard cell area um2" "SRAM macros" "worst max slack slow unbuffered" \
-  "worst max slack slow" "worst min slack fast" "failing setup endpoints, both corners" \
+  "worst max slack slow" "worst min slack fast" "worst min slack slow" \
+  "failing setup endpoints, both corners" \
   "failing setup endpoints by unit at slow" "failing hold endpoints by unit at fast" \
   "worst setup paths"; do
   grep -qxF "== $section" "$report" || {
@@ -204,6 +205,107 @@ grep -q "^Startpoint" "$paths" && grep -q "^Endpoint" "$paths" || {
 value() {
   sed -n "/^== $1\$/{n;p}" "$report"
 }
+# sizes by unit
+# Each unit's figures come from the statistics of its own Yosys run, and the
+# top's from the run with the units as black boxes. Their sums must match the
+# joined netlist exactly, and its cell area to within 0.1%, because Yosys
+# takes the areas from the liberty files and OpenROAD from the LEF files.
+table=$work/reports/ihp-sg13g2/${top}_${size}/base/synth_units.rpt
+sram_lib=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+unit_sizes() {
+  awk -v boxes="${units[*]}" -v lib="$sram_lib" '
+    function macro_area(name, file, line, area) {
+      file = lib "/" name "_typ_1p20V_25C.lib"
+      while ((getline line < file) > 0) {
+        if (line ~ /^[ \t]*area[ \t]*:/) {
+          area = line
+          gsub(/[^0-9.]/, "", area)
+          break
+        }
+      }
+      close(file)
+      if (area == "") failed = 1
+      return area
+    }
+    BEGIN {
+      split(boxes, list, " ")
+      for (i in list) box[list[i]] = 1
+    }
+    /^=== / {
+      total = chip = ""
+      listing = cells = flops = macros = macro_um2 = black = 0
+    }
+    listing && NF != 3 { listing = 0 }
+    listing && $1 ~ /^[0-9]+$/ {
+      if ($3 ~ /^sg13g2_/) {
+        cells += $1
+        if ($3 ~ /^sg13g2_s?df/) flops += $1
+      } else if ($3 ~ /^RM_IHPSG13_/) {
+        macros += $1
+        macro_um2 += $1 * macro_area($3)
+      } else if ($3 in box) {
+        black += $1
+      }
+    }
+    NF == 3 && $1 ~ /^[0-9]+$/ && $3 == "cells" {
+      total = $1
+      listing = 1
+    }
+    /Chip area for (top )?module/ { chip = $NF }
+    END {
+      if (failed || total == "" || chip !~ /^[0-9.]+$/ || cells + macros + black != total) exit 1
+      printf "%d %d %.3f %d %.3f\n", cells, flops, chip - macro_um2, macros, macro_um2
+    }' "$1"
+}
+
+rows=()
+for unit in "${units[@]}" "$top"; do
+  variant=base
+  [[ $unit == "$top" && ${#units[@]} -gt 0 ]] && variant=glue
+  stat=$work/reports/ihp-sg13g2/${unit}_${size}/$variant/synth_stat.txt
+  sizes=$(unit_sizes "$stat") || {
+    echo "synth: FAIL, cannot read the cell statistics in $stat" >&2
+    exit 1
+  }
+  rows+=("$unit $sizes")
+done
+
+for figure in "worst max slack slow" "worst min slack fast" "worst min slack slow" \
+  "standard cells" "standard cell area um2" "SRAM macros" "SRAM macro area um2"; do
+  [[ $(value "$figure") =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || {
+    echo "synth: FAIL, no figure for '$figure' in $report" >&2
+    exit 1
+  }
+done
+
+printf '%s\n' "${rows[@]}" | awk -v cells="$(value "standard cells")" \
+  -v area="$(value "standard cell area um2")" -v macros="$(value "SRAM macros")" \
+  -v macro_area="$(value "SRAM macro area um2")" -v setup="$(value "worst max slack slow")" \
+  -v hold_fast="$(value "worst min slack fast")" -v hold_slow="$(value "worst min slack slow")" '
+  BEGIN {
+    print "| unit | standard cells | flip-flops | cell area um2 | SRAM macros | SRAM area um2 |"
+    print "| --- | ---: | ---: | ---: | ---: | ---: |"
+  }
+  {
+    printf "| %s | %d | %d | %.0f | %d | %.0f |\n", $1, $2, $3, $4, $5, $6
+    for (i = 2; i <= 6; i++) sum[i] += $i
+  }
+  END {
+    printf "| block | %d | %d | %.0f | %d | %.0f |\n", sum[2], sum[3], sum[4], sum[5], sum[6]
+    printf "\nworst setup slack, slow corner: %s ns\n", setup
+    printf "worst hold slack, fast corner: %s ns\n", hold_fast
+    printf "worst hold slack, slow corner: %s ns\n", hold_slow
+    if (sum[2] != cells || sum[5] != macros || sum[4] < area * 0.999 || sum[4] > area * 1.001 ||
+      sum[6] < macro_area - 1 || sum[6] > macro_area + 1) {
+      printf "unit sums %d cells in %.0f um2 and %d macros in %.0f um2, joined netlist %d in %d um2 and %d in %d um2\n",
+        sum[2], sum[4], sum[5], sum[6], cells, area, macros, macro_area > "/dev/stderr"
+      exit 1
+    }
+  }' >"$table" || {
+  echo "synth: FAIL, the unit sums differ from the joined netlist, see $table" >&2
+  exit 1
+}
+
 echo "synth $top ($size): $(value "standard cells") cells in $(value "standard cell area um2") um2," \
   "$(value "SRAM macros") SRAM macros in $(value "SRAM macro area um2") um2"
 echo "synth $top ($size): worst setup slack at slow $(value "worst max slack slow") ns" \
@@ -212,4 +314,4 @@ echo "synth $top ($size): worst setup slack at slow $(value "worst max slack slo
 echo "synth $top ($size): worst hold slack at fast $(value "worst min slack fast") ns," \
   "at slow $(value "worst min slack slow") ns," \
   "$(value "failing hold endpoints, both corners") failing endpoints"
-echo "synth $top ($size): report in $report"
+echo "synth $top ($size): report in $report, sizes by unit in $table"
