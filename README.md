@@ -230,57 +230,83 @@ the block's specified figures.
 scripts for IHP SG13G2. The block is too large for one Yosys run, so each
 of the ten units (lane array, context manager, forward converter and so
 on) is synthesized in a flow run of its own with the parameters of the
-top, three runs at a time, and the top in one more run with the units as
-black boxes. The netlists are then joined and the whole block is timed
-flat with the same SDC (`syn/sjp.sdc`, 10.417 ns, input and output delays
-on every port) at the slow and fast corners. High-fanout nets are buffered
-first, as the flow does after placement, because unbuffered they dominate
-the worst setup paths. The run took 47 minutes on 3 cores.
+top, and the top in one more run with the units as black boxes.
+`NUM_CORES` sets how many of these runs go at a time (three unless it is
+set). The netlists are then joined and the whole block is timed flat with
+the same SDC (`syn/sjp.sdc`, 10.417 ns, input and output delays on every
+port) at the slow and fast corners. High-fanout nets are buffered first,
+as the flow does after placement, because unbuffered they dominate the
+worst setup paths. Last, the script tables the size of every unit from
+the statistics of its own Yosys run (`synth_units.rpt`, next to the
+timing report of the top) and fails if their sums differ from the joined
+netlist. One unit alone runs with `make synth-unit TOP=<module>`.
+
+The figures below were measured by `make synth` with `NUM_CORES=2` on
+commit d15fccd, which took 75 minutes on a shared machine. The unit table
+was added to the script while that run was going, so it was written
+afterwards by the same code from the run's reports.
 
 | figure | measured by `make synth` |
 | --- | --- |
-| standard cells | 2,005,402 in 24.76 mm² |
+| standard cells | 1,976,587 in 24.42 mm² |
+| flip-flops | 149,969 |
 | SRAM macros | 293 in 56.77 mm² |
-| worst setup slack, slow corner, 96 MHz | +0.536 ns, no failing endpoint |
+| worst setup slack, slow corner, 96 MHz | +1.667 ns, no failing endpoint |
 | worst hold slack, fast corner | -0.316 ns |
+| worst hold slack, slow corner | -0.749 ns |
 | failing hold endpoints, either corner | 9,868, all at SRAM macro inputs |
 
-The worst setup paths run from a sequencer slot's state through the lane
-arbiter's grant into the product request registers of the exponentiation
-controller, 69 to 77 cells deep, about half of them buffers. Nothing is
-placed, so clocks are ideal and wire loads come from the library's
-wire-load model. Every hold failure is a flip-flop that drives an SRAM
-address, data or enable pin directly, and is left to the hold repair that
-follows clock-tree synthesis. `make synth` now also reports hold at the
-slow corner, but the figures above come from the run before that report
-was added, so no slow-corner hold figure is given. They also predate the
-removal of key setup's conversion bus-error path, which could never be
-taken. The unit-level flow is `make synth-unit
-TOP=<module>`.
+| unit | standard cells | flip-flops | cell area (µm²) | SRAM macros | SRAM area (µm²) |
+| --- | ---: | ---: | ---: | ---: | ---: |
+| `sjp_lane_array` | 1,031,359 | 91,818 | 13,279,592 | 256 | 51,756,797 |
+| `sjp_ctxmgr` | 99,833 | 6,239 | 1,255,574 | 0 | 0 |
+| `sjp_fwdconv` | 581,170 | 33,833 | 6,747,507 | 0 | 0 |
+| `sjp_expctl` | 120,310 | 6,875 | 1,402,040 | 0 | 0 |
+| `sjp_keysetup` | 31,756 | 993 | 314,518 | 0 | 0 |
+| `sjp_seq` | 34,000 | 3,160 | 426,942 | 1 | 264,167 |
+| `sjp_revconv` | 69,186 | 6,169 | 881,834 | 9 | 691,817 |
+| `sjp_host` | 2,790 | 496 | 44,010 | 0 | 0 |
+| `sjp_axi_master` | 1,869 | 221 | 24,699 | 0 | 0 |
+| `sjp_keystore` | 4,310 | 163 | 44,984 | 27 | 4,052,765 |
+| `sjp_top` (own logic) | 4 | 2 | 112 | 0 | 0 |
+| block | 1,976,587 | 149,969 | 24,421,814 | 293 | 56,765,546 |
 
-The figures above also predate the lane arbiter's registered grant, and
-`make synth` has not been run since. The grant path was measured unit by
-unit with `make synth-unit` at the slow corner after buffering, each unit
-with 30% of the cycle outside it on every port. The controller's unit was
-not changed and was run once.
+Yosys takes the cell areas from the liberty files and OpenROAD from the
+LEF files, so the block's cell area in OpenROAD (24,423,691 µm²) is 0.01%
+above the sum of the units. The cell and macro counts match exactly.
 
-| unit | path | before | after |
-| --- | --- | --- | --- |
-| `sjp_ctx_lane_arb` | `job_prg_ready` to `prod_ready`, the combinational grant (33 cells) | +0.465 ns | no such path |
-| `sjp_ctx_lane_arb` | worst path of the unit | +0.465 ns | +2.292 ns (`job_prg_done` to `prod_done`) |
-| `sjp_ctx_lane_arb` | `prod_valid` to `job_prg_valid` and to `prod_ready` | | +2.902 ns and +3.728 ns |
-| `sjp_expctl` | `prod_ready` to the product request registers | +1.929 ns | unchanged unit |
-| `sjp_seq` | `job_prg_valid` to the slot registers | | +5.707 ns |
+The worst setup paths run from the constant RAM address in the lane
+array's operation register (`array_op_s1`, field `LOP_CA`) to the
+address pins of all 128 constant RAM macros of the 32 lanes. The worst
+bit is one net of fanout 128 that the buffering above leaves alone, and
+its 6.4 ns slew at the slow corner raises the macro's address setup time
+to 4.85 ns, so this slack is set by the unplaced net and will move once the
+net is buffered after placement. Nothing is placed, so clocks are ideal
+and wire loads come from the library's wire-load model. Every hold
+failure is at an SRAM macro input. At the fast corner 8,424 endpoints
+fail (7,900 in the lane array, 434 in the reverse converter, 56 in the
+sequencer and 34 in the key store), and at the slow corner 9,168. They are
+left to the hold repair that follows clock-tree synthesis. The worst is
+the address of the reverse converter's digit RAM, driven straight from a
+flip-flop against the macro's 0.43 ns hold time.
 
-In the block `prod_ready` now comes from a register in the arbiter
-through one AND gate with the request, so the controller's request logic
-gets about the 3.1 ns that the unit run keeps outside its port.
+In the previous run the worst setup paths (+0.536 ns) went from a
+sequencer slot's state through the lane arbiter's combinational grant into
+the exponentiation controller's product request registers. The registered
+grant removed them. A `report_checks -through ctx_prod_ready*` on this
+run's netlist, after the same buffering, finds the worst path through the
+grant starting at the controller's own `prod_valid` register, passing two
+gates of the arbiter and ending 57 cells later in a product descriptor
+register of the controller, with +3.728 ns of slack. The unit runs that
+checked the grant before the block could be timed again are no longer
+listed, because the controller and the sequencer have changed since and
+the block figure replaces them.
 
 The context manager was restructured so that every context and bank
 field is set from its own one-hot selection. `make synth-unit
-TOP=sjp_ctxmgr` measured it before and after, and it is now mapped with
-ABC's area script like every other unit (the script stopped on the old
-structure).
+TOP=sjp_ctxmgr` measured it before and after the change, and it is now mapped with ABC's area script like every other unit (the
+script stopped on the old structure). Its size in the current tree is in
+the unit table above.
 
 | figure | before | after |
 | --- | --- | --- |
