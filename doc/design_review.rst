@@ -494,3 +494,31 @@ and 41 the grant.
        ``top_*_private_key_invalid`` and the formal tasks ``banks``,
        ``states``, ``order`` and ``progress`` pass with the change. No test
        forces an unused encoding.
+   * - 43
+     - The job slots' script words have no reset, so values of a private
+       job that a reset interrupted stayed in them after READY.
+     - minor (no port reads them)
+     - Every job slot's script words are scrubbed while the block builds
+       its tables after reset, before READY.
+     - test ``top_*_reset_residues`` (script words zero at READY),
+       checker ``a_scrub_before_ready`` (key setup)
+   * - 44
+     - A read of the job-slot clear as built found the service slot's
+       script words left by a reset in mid-load, a held slot left empty
+       while a key load or zeroization runs (the clear's zero writes come
+       last among the raw operations), and a completion that can wait
+       for three other contexts' products because the slots are taken in
+       a fixed order.
+     - minor (a secret left behind, and latency for other contexts)
+     - None yet. Listed in the README's known issues.
+     - none
+   * - 45
+     - The same read of the fault endings of case 42 found three more
+       fault-only gaps: a reconstruction fault while the reverse converter
+       writes its result still hangs it, a bank slot that faults while it
+       is being loaded can be set READY with its zeroization pending, and
+       a failed product outside a VERIFY step is not seen, so a public job
+       can end OK with a wrong result.
+     - hang and data corruption (fault only)
+     - None yet. Listed in the README's known issues.
+     - none

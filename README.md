@@ -475,22 +475,26 @@ feature not yet built.
 - Some residues of private keys are not cleared (cases 28 and 39 of
   `doc/design_review.rst`). Reset, every key load and every private job
   clear their working vectors, redundant store entries and key store
-  scratch words, and a private job also clears the temporaries and
-  redundant script words of the three job slots. The lanes' per-slot
-  accumulators and constant registers and the internal RAMs of both
-  converters (digits of `a_q` and `h` after a private job) keep the last
-  values until they are overwritten. No port reads them.
-- CI has not been timed to its end on two cores. A 2-core run of an
-  earlier tree spent 2,980 processor-seconds building the 18 models of
-  `make test`, and the test runs whose processor time has been measured
-  (53 of 112) add up to 2,800 seconds. From those figures a 2-core run
-  comes to about 80 to 93 minutes before the tests added since, which
-  add about 1,000 to 1,500 processor-seconds, so it may not fit in 90
-  minutes.
-  A clean-clone run of `.ci/run` with `JOBS=8` on a machine shared with
-  other builds had built every model and run 120 of the tests of a tree
-  just before the last changes when it had to be stopped, so no 8-core
-  figure is given either.
+  scratch words, a private job also clears the temporaries and redundant
+  script words of the three job slots, and the job slots' script words
+  are cleared before READY. The lanes' per-slot accumulators and
+  constant registers and the internal RAMs of both converters (digits of
+  `a_q` and `h` after a private job) keep the last values until they are
+  overwritten. A reset in the middle of a private key load leaves the
+  service slot's script words (among them p or q modulo 2^32) until the
+  next load ends, because only a load's own clear scrubs that slot. No
+  port reads any of them.
+- A private job's clear takes the three job slots in a fixed order, each
+  after the product it is running, so under load its completion can
+  wait for up to three products of other contexts. A held slot's zero
+  writes come last among key setup's raw operations and wait while a
+  service program runs, so during a key load or a zeroization the slot
+  stays empty for that long and the other contexts run on two job slots.
+  `keys_large` and `keys_small` measure the clear beside busy job slots
+  (KEYS_FIG), and `private_neighbour` keeps the streaming
+  context at PN_FIG of its unloaded rate, but no
+  test measures the clear beside a key load.
+- CI_FIGURES
 - The private corner cases above 2,048 bits in the large build (bases 0,
   1 and N-1, e = 1 and e of 64 ones, the tests
   `top_large_private_corner_sizes_*` in `dv/tests_long.list`) run only in
@@ -506,10 +510,6 @@ feature not yet built.
   Icarus reset check before it took about 6 minutes. Only
   `rsa_public_1024` runs on the netlist, and the large build's netlist
   has not been simulated.
-- `make synth` has not been rerun since the lane arbiter's registered
-  grant, the context manager's restructure and the residue clear, so the
-  whole-block figures in Synthesis are from the tree before them, and
-  the unit sizes per unit are not tabled.
 - A chain of dependent 2,048-bit products in one job slot, each reading
   the one before, takes 349 cycles issue to issue (`make test`, test
   `seq_large`), above 340. The 340-cycle target is met by the products of
@@ -524,14 +524,20 @@ feature not yet built.
   (large build, test `top_large_crt_timing`, measured before it moved to
   `make test-long`) than one that fails it, for the final conversion and
   write. This shows only the outcome, which the status reports anyway.
-- Two unused state encodings, which only a fault can reach, still hang
-  their work: a command entry of the context manager in its unused phase
-  never completes, and a job slot of the lane arbiter in its unused state
-  never reports its product done. A sequencer slot that finds itself in an
-  unused step ends its product as failed, but only the fail bit of a
-  VERIFY product is read, so an RSA_PUBLIC job would complete OK with a
-  wrong result, and key setup does not see the service slot's fail bit.
-  A fault in the table build leaves READY at 0 until the next reset.
+- Some unused state encodings, which only a fault (an upset) can reach,
+  are not yet handled safely. A command entry of the context manager in
+  its unused phase never completes, a job slot of the lane arbiter in its
+  unused state never reports its product done, and key setup's unused
+  owner value stops routing a load's operations, so each of these hangs
+  its work. A reconstruction fault while the reverse converter writes its
+  result leaves the converter waiting. A sequencer slot that finds itself
+  in an unused step ends its product as failed, but only the fail bit of
+  a VERIFY product is read, so an RSA_PUBLIC job would complete OK with a
+  wrong result, and key setup does not see the service slot's fail bit. A
+  bank slot in an unused encoding is zeroized, and if that slot was
+  being loaded the load end can still set it READY with the zeroization
+  pending, so a later job could see its key cleared under it. A fault in
+  the table build leaves READY at 0 until the next reset.
 - Review findings not yet folded: `sjp_exp_products.v` (709 lines) is not
   split, the converter front ends of the exponentiation controller are
   not yet one module, and the key setup and controller benches do not
