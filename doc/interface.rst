@@ -191,6 +191,13 @@ BUS_ERROR     6     an AXI error response (SLVERR or DECERR) on a transfer
 BAD_COMMAND   7     unknown opcode
 ============= ===== ========================================================
 
+A state machine that finds itself in an unused encoding, which only a
+fault such as an upset can cause, ends its work with an error rather than
+wait. A key load then completes KEY_INVALID and its slot is zeroized, and
+a job whose result conversion faults completes BUS_ERROR. A fault in the
+table build after reset leaves STATUS.READY at 0 until the next reset.
+Not every unused encoding is covered yet (see the README's known issues).
+
 Memory formats
 --------------
 
