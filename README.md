@@ -85,12 +85,20 @@ Every target uses `JOBS` cores, which is `nproc` unless it is set
 (`make test JOBS=2`). CI runs `bash .ci/run`, which checks the generated
 tables against their generator and runs `make lint elab test coverage
 formal mutants`, with lint and elab beside `make test`. `make test`
-hands every model build and test run to one `make -j`, which starts the
-runs in the order of `dv/tests.list`, so the longest runs come first
-there. The coverage check merges the data that `make test` wrote,
-and the mutant run builds each mutant from the objects of the `make
-test` model of its test, so both come after it. `make synth`, `make pnr`,
-`make netlist` and `make test-long` are not part of CI.
+hands every model build and test run to one `make -j`. Verilator's
+runtime objects are compiled once and copied into every model, and the
+runner prints the processor time of the builds and of the runs. The
+list puts the longest runs first, but make starts most builds before the
+first run, so the order of the runs is not kept. The coverage check
+merges the data that `make test` wrote, and the mutant run builds each
+mutant from the objects of the `make test` model of its test, so both
+come after it. `make synth`, `make pnr`, `make netlist` and `make
+test-long` are not part of CI.
+
+A clean-clone `.ci/run` of this tree with an empty HOME and `JOBS=6`
+took 4,176 s (70 minutes) on six cores that a layout run shared, and
+CI's own run of the previous submission took 2,553 s (43 minutes) on
+eight cores; it failed because a unit bench no longer built. It does not fit two cores (see Known issues).
 
 `make test-long` runs the tests of `dv/tests_long.list`. Each repeats a
 case that a CI test already shows, at a cost that CI on two cores
@@ -106,14 +114,10 @@ cannot carry. It has not been run on this tree.
 
 `dv/tests.list` names every test, and `make test` builds each with
 Verilator and runs it with assertions on, from random initial state, on a
-fixed seed, and writes its coverage data. The list has 129 tests. In a
-clean-clone `.ci/run` of the tree just before the last changes, the 120
-tests that had run passed, apart from the two `slot_residues` tests
-(known failures) and the two `reset_residues` tests, which found the
-unused padding of the redundant store not cleared. That was fixed, and
-`reset_residues` and `private_residues` passed on the fix. Both
-`slot_residues` tests pass since a private job clears the job slots too.
-The bound checkers in `dv/checkers/` hold the concurrent assertions of
+fixed seed, and writes its coverage data. The list has 133 tests, and all
+of them passed in the clean-clone `.ci/run` of this tree, with lint,
+elab, coverage, formal and mutants passing too. `dv/known_failures.list`
+is empty. The bound checkers in `dv/checkers/` hold the concurrent assertions of
 every unit.
 
 - Unit testbenches for the lane array, the sequencer with the lane array,
@@ -165,21 +169,16 @@ every unit.
 - `make coverage` merges the data of every passing test and requires 90%
   of the line points and of the branch points of the RTL, after the
   exclusions in `dv/coverage_exclusions.list`, and every cover point in
-  the data and in `dv/testplan.rst` hit. The data of those 120 tests
-  measured 98.4% of the line points and 98.2% of the branch points, and
-  hit all 50 cover points.
+  the data and in `dv/testplan.rst` hit. The data of the 133 tests of
+  this tree's clean-clone run measured 98.8% of the line points and
+  98.8% of the branch points, and hit all 51 cover points.
 - `dv/mutants.tsv` lists 30 deliberate one-line faults, which
   `make mutants` applies to copies of the RTL and runs against their
-  tests. The last full run (9 minutes on 8 cores, on an earlier tree)
-  killed 27 rows, proved rows 2 and 22 equivalent with eqy, and waived
-  row 16 with its reason. Rows whose lines have left the RTL were
-  dropped, and rows 32 to 36 were drawn in their place with the same
-  script. Row 34 was dropped in turn, because its line sat in key setup's
-  conversion bus-error path, which could never be taken and was removed.
-  Rows 16 and 25 left with their lines (a redundant reset of the forward
-  converter and a line of the old context manager), and rows 37 and 38
-  were drawn in their place. They have not been run yet, and the eqy
-  proof of row 22 has not been rerun on its moved line. Rows 28 to 30, in the host
+  tests. In the clean-clone run of this tree (321 s on six cores) it
+  killed 28 rows and proved rows 2 and 22 equivalent with eqy, 22 on its
+  moved line, and no row survived or is waived. Rows whose lines left the
+  RTL were dropped over time and new rows drawn in their place with the
+  same script (rows 32 to 38). Rows 28 to 30, in the host
   port, each ran a list of top-level tests and now run the one test that
   killed them in `make mutants` (`top_large_rsa_public_1024` and
   `top_large_registers`).
@@ -216,8 +215,10 @@ the block's specified figures.
 | busy context's job rate while two other contexts load and commit 2,048-bit keys (one public, one private), share of its unloaded rate | large | 0.98 or more | 0.5 | test `top_large_two_loaders` |
 | the same | small | 0.98 or more | 0.5 | test `top_small_two_loaders` |
 | busy context's product rate while another context's load and job are aborted, share of its unloaded rate | large | 0.99 or more | 0.5 | test `top_large_abort_neighbours` |
+| streaming context's product rate while another context runs 1,024-bit private jobs back to back, each clearing the job slots, share of its unloaded rate (worst job interval next to a clear) | large | 0.70 (0.78) | 0.5 | test `top_large_private_neighbour` |
+| the same | small | 0.80 (0.60) | 0.5 | test `top_small_private_neighbour` |
 | key setup of a 2,048-bit private key, no other traffic | large | 7,867 | | test `keys_private_large` |
-| key setup of a 2,048-bit public key, no other traffic | large | 3,695 | | test `keys_large` |
+| key setup of a 2,048-bit public key, no other traffic | large | 3,696 | | test `keys_large` |
 | clear of a private job's vectors and the job slots' temporaries, no other traffic | large | 235 | | test `keys_large` |
 | clear of a private job's vectors and the job slots' temporaries, every job slot running products | large | 762 | | test `keys_large` |
 | 2,048-bit product, ladder of two dependent products per step | large | 315 | | test `seq_large` |
@@ -491,10 +492,25 @@ feature not yet built.
   service program runs, so during a key load or a zeroization the slot
   stays empty for that long and the other contexts run on two job slots.
   `keys_large` and `keys_small` measure the clear beside busy job slots
-  (KEYS_FIG), and `private_neighbour` keeps the streaming
-  context at PN_FIG of its unloaded rate, but no
+  (762 and 2,391 cycles), and `private_neighbour` keeps the streaming
+  context at 0.70 (large) and 0.80 (small) of its unloaded rate, but no
   test measures the clear beside a key load.
-- CI_FIGURES
+- `.ci/run` does not fit two cores: it needs more than CI's 120-minute
+  limit there, let alone 90 minutes. The clean-clone run of this tree
+  with `JOBS=6` (on six cores shared with a layout run) spent 4,173
+  processor-seconds building the 18 models and 9,714 running the 133
+  tests, formal took 730 more and mutants up to 1,900 (321 s on six
+  cores), about 16,500 in all, so two cores need about 140 minutes. A 2-core
+  run (`taskset -c 6,7`, `JOBS=2`, empty HOME) of a tree from earlier in
+  the same work took 57 minutes to build its models (4,358
+  processor-seconds, before the runtime objects were shared) and had run
+  99 of its 133 tests when it reached 120 minutes. The two top-level
+  models take 930 (small) and 1,420 (large) processor-seconds to compile,
+  and the private-key tests of both builds 6,400 to run. Sharing
+  Verilator's runtime objects between models saved about 400. The next
+  levers are an optimization level or coverage flags that make the
+  top-level runs faster, and moving more of the long private runs to
+  `make test-long` where a CI test shows the same case.
 - The private corner cases above 2,048 bits in the large build (bases 0,
   1 and N-1, e = 1 and e of 64 ones, the tests
   `top_large_private_corner_sizes_*` in `dv/tests_long.list`) run only in
