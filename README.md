@@ -363,7 +363,7 @@ the rest. `PNR_UNITS` in the Makefile lists the runs of the plan, and
 
 | Part of the block | Copies | Layout run | Status |
 | --- | --- | --- | --- |
-| lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | in detailed routing, see below |
+| lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | not checked yet, see below |
 | host port | 1 | `sjp_host` | not run |
 | AXI4 master | 1 | `sjp_axi_master` | laid out, see below |
 | key store | 1 | `sjp_keystore` | not run |
@@ -421,6 +421,14 @@ with ideal clocks are repaired at that stage. Global routing then finished
 with no overflow on any layer, and on its parasitics the worst setup slack
 was +0.70 ns and the worst hold slack +0.20 ns. Only the routed and
 checked result counts, and `make pnr` has not checked it yet.
+
+A fourth run (`make pnr PNR_UNITS=sjp_lane`, with the same settings, on
+this tree) repaired hold after clock-tree synthesis with 2,928 buffers
+for 2,752 failing endpoints, finished global routing with no overflow on
+any layer and no setup violation, and repaired the 43 hold endpoints
+that failed on the global-routing parasitics with 52 more buffers. It
+was in the first iteration of detailed routing when this was written, so
+it has no checked result either.
 
 ### Netlist simulation
 
@@ -517,9 +525,9 @@ feature not yet built.
   `make test-long`, which has not been run on this tree. In CI they run
   at 1,024 to 2,048 bits in both builds, and N at the top of its size
   runs at every size.
-- `make pnr` has passed on one unit, the AXI4 master. The lane's third
-  run was still routing when this was written, and the other units of the
-  plan have not been laid out (see Layout).
+- `make pnr` has passed on one unit, the AXI4 master. The lane's fourth
+  run was still in detailed routing when this was written, and the other
+  units of the plan have not been laid out (see Layout).
 - The top-level test on the synthesized netlist (`make netlist`) takes
   about an hour on a loaded machine. Its Verilator part built in 30
   minutes (2,100 processor-seconds) and ran in 22 minutes, and the
