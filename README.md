@@ -44,7 +44,8 @@ clock on IHP SG13G2.
   ladder over e whose result is checked in RNS before anything is written
   (VERIFY_FAIL otherwise).
 - Channel tables built on chip after every reset, in the lanes, beside
-  a clear of the whole working RAM and redundant store before READY.
+  a clear of the whole working RAM and redundant store and of the job
+  slots' script words before READY.
 - Working memory cleared after use: every KEY_LOAD overwrites its setup
   vectors, and every RSA_PRIVATE its context's vectors, their redundant
   store entries, its key store scratch and the temporaries and redundant
