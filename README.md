@@ -428,8 +428,9 @@ this tree) repaired hold after clock-tree synthesis with 2,928 buffers
 for 2,752 failing endpoints, finished global routing with no overflow on
 any layer and no setup violation, and repaired the 43 hold endpoints
 that failed on the global-routing parasitics with 52 more buffers. It
-was in the first iteration of detailed routing when this was written, so
-it has no checked result either.
+was in the second iteration of detailed routing when this was written,
+with 20,886 violations left after the first, so it has no checked result
+either.
 
 ### Netlist simulation
 
