@@ -14,6 +14,7 @@ module sjp_ctx_banks (
     load_finish,
     load_cancel,
     load_abort,
+    load_running,
     load_bank,
     load_status,
     load_words,
@@ -61,6 +62,7 @@ module sjp_ctx_banks (
   input load_finish;
   input load_cancel;
   input load_abort;
+  input load_running;
   input [BANK_W-1:0] load_bank;
   input [2:0] load_status;
   input [WORDS_W-1:0] load_words;
@@ -113,6 +115,8 @@ module sjp_ctx_banks (
   wire [        BANKS-1:0] bank_demote;
   wire [        BANKS-1:0] bank_retire;
   wire [        BANKS-1:0] bank_fill;
+  wire [        BANKS-1:0] bank_in_use;
+  wire [        BANKS-1:0] bank_zero_held;
   wire [     CONTEXTS-1:0] bank_retire_pinned;
   wire [     CONTEXTS-1:0] bank_swap;
 
@@ -125,12 +129,14 @@ module sjp_ctx_banks (
       wire [2:0] state_slot0 = slot_state[(2*c)*3+:3];
       wire [2:0] state_slot1 = slot_state[(2*c+1)*3+:3];
       wire [2:0] state_shadow = shadow[c] ? state_slot1 : state_slot0;
+      wire zero_shadow = shadow[c] ? bank_zero_held[2*c+1] : bank_zero_held[2*c];
       wire pinned_other = shadow[c] ? slot_pinned[2*c] : slot_pinned[2*c+1];
 
       assign active_found[c] = (state_slot0 == BANK_ACTIVE) || (state_slot1 == BANK_ACTIVE);
       assign active_slot[c] = (state_slot1 == BANK_ACTIVE);
       assign shadow_ready[c] = (state_shadow == BANK_READY);
-      assign shadow_free[c] = (state_shadow == BANK_EMPTY) || (state_shadow == BANK_READY);
+      assign shadow_free[c] = ((state_shadow == BANK_EMPTY) || (state_shadow == BANK_READY)) &&
+          !zero_shadow;
       assign bank_swap[c] = bank_commit[c] && shadow_ready[c];
 
       // a job ending in the commit's own cycle no longer holds the old bank
@@ -151,6 +157,9 @@ module sjp_ctx_banks (
         assign bank_demote[BANK] = bank_swap[c] && !in_shadow && in_active;
         assign bank_retire[BANK] = bank_retire_pinned[c];
         assign bank_fill[BANK] = bank_load_start[c] && in_shadow;
+        assign bank_zero_held[BANK] = zero_request[BANK] || (zero_busy && zero_bank == BANK);
+        assign bank_in_use[BANK] = (load_running && load_bank == BANK) ||
+            (zero_busy && zero_bank == BANK);
       end
     end
   endgenerate
@@ -191,13 +200,16 @@ module sjp_ctx_banks (
 
       // An unused encoding can only come from a fault. We retire the slot,
       // or zeroize it at once if no job holds it, so a load waiting for it
-      // can start.
+      // can start. A slot being loaded or zeroized gets no second
+      // zeroization, because the end of that work clears it.
       if (bank_now > BANK_ZEROIZING) begin
         if (slot_pinned[next_b] && !bank_unpin[next_b]) begin
           slot_state_next[next_b*3+:3] = BANK_RETIRED;
         end else begin
           slot_state_next[next_b*3+:3] = BANK_ZEROIZING;
-          zero_request_next[next_b] = 1'b1;
+          if (!bank_in_use[next_b]) begin
+            zero_request_next[next_b] = 1'b1;
+          end
         end
       end
 
@@ -213,11 +225,13 @@ module sjp_ctx_banks (
       // load end
       // An abort that reached us before the done wins. Key setup may have
       // finished the load before it saw the abort, so a good key is zeroized
-      // instead and the slot stays ZEROIZING.
+      // instead and the slot stays ZEROIZING. Only a slot still LOADING can
+      // become READY, because a fault may have moved it meanwhile.
       if (bank_loaded[next_b]) begin
-        if (load_abort && load_status == ST_OK) begin
+        if (load_status == ST_OK && (load_abort || bank_now != BANK_LOADING)) begin
+          slot_state_next[next_b*3+:3] = BANK_ZEROIZING;
           zero_request_next[next_b] = 1'b1;
-        end else if (!load_abort && load_status == ST_OK) begin
+        end else if (load_status == ST_OK) begin
           slot_state_next[next_b*3+:3] = BANK_READY;
         end else begin
           slot_state_next[next_b*3+:3] = BANK_EMPTY;
@@ -225,7 +239,7 @@ module sjp_ctx_banks (
       end
 
       // zeroization end and start
-      if (bank_zeroed[next_b]) begin
+      if (bank_zeroed[next_b] && bank_now >= BANK_ZEROIZING) begin
         slot_state_next[next_b*3+:3] = BANK_EMPTY;
       end
       if (!zero_busy && bank_zero_found && bank_zero_pick == next_b[BANK_W-1:0]) begin

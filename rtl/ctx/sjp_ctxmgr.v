@@ -223,6 +223,7 @@ module sjp_ctxmgr (
   // Key setup state
   reg load_busy;
   reg load_zeroizing;
+  reg load_fault;
   reg [INDEX_W-1:0] load_entry;
 
   // Bank slots
@@ -240,6 +241,8 @@ module sjp_ctxmgr (
   reg [DEPTH-1:0] entry_known_job;
   reg [DEPTH-1:0] entry_wait;
   reg [DEPTH-1:0] entry_done;
+  reg [DEPTH-1:0] entry_run;
+  reg [DEPTH-1:0] entry_fault;
   reg [DEPTH-1:0] entry_effect;
   reg [DEPTH-1:0] entry_head;
   reg [DEPTH-1:0] entry_abort;
@@ -247,12 +250,15 @@ module sjp_ctxmgr (
 
   reg [DEPTH-1:0] job_fire;
   reg [DEPTH-1:0] commit_fire;
+  reg [DEPTH-1:0] load_passed;
   reg [DEPTH-1:0] load_eligible;
   reg [DEPTH-1:0] load_fire;
 
   wire [CTX_W-1:0] entry_context[0:DEPTH-1];
   reg [DEPTH-1:0] older_row;
+  reg [DEPTH-1:0] younger_row;
   integer rule_i;
+  integer column_i;
 
   genvar g;
   generate
@@ -270,12 +276,18 @@ module sjp_ctxmgr (
           (entry_op[rule_i*4+:4] == OP_RSA_PRIVATE);
       entry_wait[rule_i] = entry_valid[rule_i] && (entry_phase[rule_i*2+:2] == PHASE_WAIT);
       entry_done[rule_i] = entry_valid[rule_i] && (entry_phase[rule_i*2+:2] == PHASE_DONE);
+      entry_run[rule_i] = entry_valid[rule_i] && (entry_phase[rule_i*2+:2] == PHASE_RUN);
+      entry_fault[rule_i] = entry_valid[rule_i] && !entry_wait[rule_i] && !entry_run[rule_i] &&
+          !entry_done[rule_i];
       entry_effect[rule_i] = entry_is_job[rule_i] ? !entry_wait[rule_i] : entry_done[rule_i];
     end
 
     // ordering rules of each entry against the older ones of its context
     for (rule_i = 0; rule_i < DEPTH; rule_i = rule_i + 1) begin
       older_row = older_same[rule_i*DEPTH+:DEPTH];
+      for (column_i = 0; column_i < DEPTH; column_i = column_i + 1) begin
+        younger_row[column_i] = older_same[column_i*DEPTH+rule_i];
+      end
       entry_head[rule_i] = entry_valid[rule_i] && (older_row == {DEPTH{1'b0}});
       entry_abort[rule_i] = abort_valid && (entry_context[rule_i] == abort_ctx);
 
@@ -293,7 +305,13 @@ module sjp_ctxmgr (
       commit_fire[rule_i] = entry_is_commit[rule_i] && entry_wait[rule_i] && ready && !entry_abort[rule_i] &&
           ((older_row & ~entry_effect) == {DEPTH{1'b0}});
 
-      load_eligible[rule_i] = entry_is_load[rule_i] && entry_wait[rule_i] && ready && !entry_abort[rule_i] &&
+      // A faulted load that is not running starts again, already stopped, so
+      // that key setup clears its slot. Once a later load or commit of its
+      // context has acted, the slot is no longer its own and it just ends.
+      load_passed[rule_i] = (younger_row & (entry_is_load | entry_is_commit) & ~entry_wait) !=
+          {DEPTH{1'b0}};
+      load_eligible[rule_i] = entry_is_load[rule_i] && ready && !entry_abort[rule_i] &&
+          (entry_wait[rule_i] || (entry_fault[rule_i] && !load_passed[rule_i])) &&
           !load_busy && shadow_free[entry_context[rule_i]] &&
           ((older_row & (entry_is_load | entry_is_commit) & ~entry_done) == {DEPTH{1'b0}});
     end
@@ -315,6 +333,8 @@ module sjp_ctxmgr (
   wire [CONTEXTS-1:0] ctx_commit;
   wire [CONTEXTS-1:0] ctx_load;
   wire [CONTEXTS-1:0] post_now;
+  wire [CONTEXTS-1:0] ctx_orphan;
+  wire [CONTEXTS-1:0] ctx_job_fault;
   wire [4*CONTEXTS-1:0] ctx_issue_op;
   wire [ADDR_W*CONTEXTS-1:0] ctx_issue_src;
   wire [ADDR_W*CONTEXTS-1:0] ctx_issue_dst;
@@ -356,6 +376,10 @@ module sjp_ctxmgr (
       assign ctx_commit[g] = |(commit_fire & members);
       assign ctx_load[g] = |(load_fire & members);
       assign post_now[g] = |post_pick;
+
+      // a running job whose entry faulted
+      assign ctx_orphan[g] = ctx_running[g] && ((members & entry_is_job & entry_run) == {DEPTH{1'b0}});
+      assign ctx_job_fault[g] = |(members & entry_is_job & entry_fault);
       assign ctx_issue_op[g*4+:4] = pick_op;
       assign ctx_issue_src[g*ADDR_W+:ADDR_W] = pick_src;
       assign ctx_issue_dst[g*ADDR_W+:ADDR_W] = pick_dst;
@@ -380,16 +404,25 @@ module sjp_ctxmgr (
     end
   end
 
+  // A running load whose entry or slot faulted is stopped like an aborted
+  // one and completes KEY_INVALID. Its slot leaves LOADING only when the load
+  // is stopped or ends, so any other state while it runs is a fault.
+  wire [2:0] load_slot_state = bank_state[{load_bank, 2'b00}+:3];
+  wire load_running = load_busy && !load_zeroizing;
+  wire load_failing = load_running &&
+      (load_fault || entry_fault[load_entry] || (!load_abort && load_slot_state != BANK_LOADING));
+  wire load_stop = load_abort || load_failing;
+
   wire load_start = |load_fire;
   wire load_finish = load_done && load_busy && !load_zeroizing;
-  wire load_cancel = abort_valid && load_busy && !load_done && !load_zeroizing &&
-      (load_ctx == abort_ctx);
+  wire load_cancel = load_running && !load_done &&
+      ((abort_valid && load_ctx == abort_ctx) || load_failing);
   wire load_scrubbed = zero_finish && load_zeroizing && (zero_bank == load_bank);
 
   // Next state of every entry
-  // Events are applied in a fixed order, the last one winning: push, job
-  // end, load end, zeroization of an aborted load, abort, issue, commit and
-  // load start.
+  // Events are applied in a fixed order, the last one winning: push, fault,
+  // job end, load end, zeroization of an aborted load, abort, issue, commit
+  // and load start.
   reg [2*DEPTH-1:0] entry_phase_next;
   reg [3*DEPTH-1:0] entry_status_next;
   integer next_i;
@@ -404,6 +437,22 @@ module sjp_ctxmgr (
         entry_phase_next[next_i*2+:2] = PHASE_WAIT;
       end
 
+      // An unused phase can only come from a fault. A job ends once a job it
+      // may have started has drained, and a load that cannot start again ends.
+      if (entry_fault[next_i] && entry_is_job[next_i] && !ctx_orphan[entry_context[next_i]]) begin
+        entry_phase_next[next_i*2+:2]  = PHASE_DONE;
+        entry_status_next[next_i*3+:3] = ST_BUS_ERROR;
+      end
+      if (entry_fault[next_i] && entry_is_load[next_i] && load_passed[next_i] &&
+          !(load_busy && load_entry == next_i[INDEX_W-1:0])) begin
+        entry_phase_next[next_i*2+:2]  = PHASE_DONE;
+        entry_status_next[next_i*3+:3] = ST_KEY_INVALID;
+      end
+      if (entry_fault[next_i] && entry_is_commit[next_i]) begin
+        entry_phase_next[next_i*2+:2]  = PHASE_DONE;
+        entry_status_next[next_i*3+:3] = ST_KEY_INVALID;
+      end
+
       // job end
       if (entry_job_end[next_i]) begin
         entry_phase_next[next_i*2+:2]  = PHASE_DONE;
@@ -414,7 +463,10 @@ module sjp_ctxmgr (
       if (load_finish && load_entry == next_i[INDEX_W-1:0]) begin
         entry_phase_next[next_i*2+:2]  = PHASE_DONE;
         entry_status_next[next_i*3+:3] = load_abort ? ST_ABORTED : load_status;
-        if (load_abort && load_status == ST_OK) begin
+        if (load_failing) begin
+          entry_status_next[next_i*3+:3] = ST_KEY_INVALID;
+        end
+        if (load_stop && load_status == ST_OK) begin
           entry_phase_next[next_i*2+:2] = PHASE_RUN;
         end
       end
@@ -484,6 +536,9 @@ module sjp_ctxmgr (
       if (abort_valid && abort_ctx == job_c[CTX_W-1:0] && ctx_running[job_c] && !job_done[job_c]) begin
         job_abort_next[job_c] = 1'b1;
       end
+      if (ctx_job_fault[job_c] && ctx_orphan[job_c] && !job_done[job_c]) begin
+        job_abort_next[job_c] = 1'b1;
+      end
       if (ctx_start[job_c]) begin
         ctx_running_next[job_c] = 1'b1;
         job_valid_next[job_c] = 1'b1;
@@ -496,20 +551,23 @@ module sjp_ctxmgr (
   // Next state of the load port
   reg load_busy_next;
   reg load_zeroizing_next;
+  reg load_fault_next;
   reg load_valid_next;
   reg load_abort_next;
 
   always @(*) begin
     load_busy_next = load_busy;
     load_zeroizing_next = load_zeroizing;
+    load_fault_next = load_fault || load_failing;
     load_valid_next = load_valid;
     load_abort_next = load_abort;
     if (load_valid && load_ready) begin
       load_valid_next = 1'b0;
     end
     if (load_finish) begin
-      load_busy_next = load_abort && load_status == ST_OK;
-      load_zeroizing_next = load_abort && load_status == ST_OK;
+      load_busy_next = load_stop && load_status == ST_OK;
+      load_zeroizing_next = load_stop && load_status == ST_OK;
+      load_fault_next = 1'b0;
       load_abort_next = 1'b0;
     end
     if (load_scrubbed) begin
@@ -521,6 +579,7 @@ module sjp_ctxmgr (
     end
     if (load_start) begin
       load_busy_next  = 1'b1;
+      load_fault_next = |(load_fire & entry_fault);
       load_valid_next = 1'b1;
     end
   end
@@ -536,6 +595,7 @@ module sjp_ctxmgr (
       job_bank       <= {BANK_W * CONTEXTS{1'b0}};
       load_busy      <= 1'b0;
       load_zeroizing <= 1'b0;
+      load_fault     <= 1'b0;
       load_entry     <= {INDEX_W{1'b0}};
       load_valid     <= 1'b0;
       load_ctx       <= {CTX_W{1'b0}};
@@ -551,6 +611,7 @@ module sjp_ctxmgr (
       job_bank       <= job_bank_next;
       load_busy      <= load_busy_next;
       load_zeroizing <= load_zeroizing_next;
+      load_fault     <= load_fault_next;
       load_valid     <= load_valid_next;
       load_abort     <= load_abort_next;
       if (load_start) begin
@@ -599,7 +660,8 @@ module sjp_ctxmgr (
       .bank_load_start(ctx_load),
       .load_finish(load_finish),
       .load_cancel(load_cancel),
-      .load_abort(load_abort),
+      .load_abort(load_stop),
+      .load_running(load_running),
       .load_bank(load_bank),
       .load_status(load_status),
       .load_words(load_words),
