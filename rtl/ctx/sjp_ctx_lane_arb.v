@@ -70,6 +70,7 @@ module sjp_ctx_lane_arb (
   reg [JOB_SLOTS-1:0] slot_idle;
   reg [JOB_SLOTS-1:0] slot_offer;
   reg [JOB_SLOTS-1:0] slot_busy;
+  reg [JOB_SLOTS-1:0] slot_fault;
   integer view_s;
 
   always @(*) begin
@@ -77,6 +78,7 @@ module sjp_ctx_lane_arb (
       slot_idle[view_s]  = (slot_state[view_s*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_IDLE);
       slot_offer[view_s] = (slot_state[view_s*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_OFFER);
       slot_busy[view_s]  = (slot_state[view_s*SLOT_STATE_W+:SLOT_STATE_W] == SLOT_BUSY);
+      slot_fault[view_s] = !slot_idle[view_s] && !slot_offer[view_s] && !slot_busy[view_s];
     end
   end
 
@@ -133,6 +135,21 @@ module sjp_ctx_lane_arb (
 
   wire pick_fire = (|slot_free) && (|eligible);
 
+  // An unused slot state can only come from a fault. The slot ends once its
+  // sequencer slot is idle or finishes, and a product that it still owes
+  // its owner then comes back done and failed. Only a slot with an offer or
+  // a product has an owner, so an idle or held slot ends without a done.
+  wire [JOB_SLOTS-1:0] fault_end = slot_fault & (job_prg_ready | job_prg_done);
+  reg [JOB_SLOTS-1:0] slot_owed;
+  integer owed_s;
+
+  always @(*) begin
+    for (owed_s = 0; owed_s < JOB_SLOTS; owed_s = owed_s + 1) begin
+      slot_owed[owed_s] = (slot_owner[owed_s*CONTEXTS+:CONTEXTS] != {CONTEXTS{1'b0}}) &&
+          !(slot_fresh[owed_s] && !pick_taken);
+    end
+  end
+
   // Done routing, one pulse per context per cycle. When slots of one context
   // finish together the lowest goes first and the others wait a cycle each.
   reg [JOB_SLOTS-1:0] done_now;
@@ -142,9 +159,9 @@ module sjp_ctx_lane_arb (
   integer lower_s;
 
   always @(*) begin
-    done_now = slot_done_pending | (slot_busy & job_prg_done);
+    done_now = slot_done_pending | (slot_busy & job_prg_done) | (fault_end & slot_owed);
     fail_now = (slot_done_pending & slot_fail_pending) |
-        (~slot_done_pending & slot_busy & job_prg_done & job_prg_fail);
+        (~slot_done_pending & slot_busy & job_prg_done & job_prg_fail) | (slot_fault & done_now);
     for (done_s = 0; done_s < JOB_SLOTS; done_s = done_s + 1) begin
       done_emit[done_s] = done_now[done_s];
       for (lower_s = 0; lower_s < done_s; lower_s = lower_s + 1) begin
@@ -184,15 +201,20 @@ module sjp_ctx_lane_arb (
     for (s = 0; s < JOB_SLOTS; s = s + 1) begin
       if (slot_fresh[s] && !pick_taken) begin
         slot_state_next[s*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_IDLE;
+        slot_owner_next[s*CONTEXTS+:CONTEXTS] = {CONTEXTS{1'b0}};
       end else if (job_prg_valid[s] && job_prg_ready[s]) begin
         slot_state_next[s*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_BUSY;
       end
-      if (slot_busy[s] && done_emit[s]) begin
+      if (done_emit[s]) begin
         slot_state_next[s*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_IDLE;
+        slot_owner_next[s*CONTEXTS+:CONTEXTS] = {CONTEXTS{1'b0}};
         slot_done_pending_next[s] = 1'b0;
-      end else if (slot_busy[s] && done_now[s]) begin
+      end else if (done_now[s]) begin
         slot_done_pending_next[s] = 1'b1;
         slot_fail_pending_next[s] = fail_now[s];
+      end else if (fault_end[s] && !slot_owed[s]) begin
+        slot_state_next[s*SLOT_STATE_W+:SLOT_STATE_W] = SLOT_IDLE;
+        slot_owner_next[s*CONTEXTS+:CONTEXTS] = {CONTEXTS{1'b0}};
       end
     end
     if (pick_fire) begin
