@@ -13,7 +13,8 @@ module sjp_ctx_lane_arb_checker (
     job_prg_done,
     job_hold_request,
     job_hold_grant,
-    offer_held
+    offer_held,
+    slot_fault
 );
   parameter LANES = 32;
   parameter CONTEXTS = 16;
@@ -38,6 +39,18 @@ module sjp_ctx_lane_arb_checker (
   input logic [JOB_SLOTS-1:0] job_hold_request;
   input logic [JOB_SLOTS-1:0] job_hold_grant;
   input logic [CONTEXTS-1:0] offer_held;
+  input logic [JOB_SLOTS-1:0] slot_fault;
+
+  // A test that forces unused encodings turns off the assertions that such
+  // an encoding breaks at once, and checks the endings itself.
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
+
+  // The unused slot state, which ends the slot and fails a product it owes,
+  // is never reached in normal operation.
+  a_slot_state_named :
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) slot_fault == '0)
+  else $error("a job slot in its unused state");
 
   // last cycle
   logic [CONTEXTS-1:0] waiting_q;
@@ -94,7 +107,7 @@ module sjp_ctx_lane_arb_checker (
   else $error("job slot offer without a product handshake");
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
     a_offer_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || fault_inject)
         offer_waits_q[s] |-> job_prg_valid[s] &&
         job_prg_desc[s*PRG_W+:PRG_W] == offer_desc_q[s*PRG_W+:PRG_W])
     else $error("job slot %0d dropped or changed its offer", s);
@@ -161,7 +174,7 @@ module sjp_ctx_lane_arb_checker (
           else $error("context %0d offers two products at once", owner_now[s]);
         end
         if (job_prg_valid[s] && job_prg_ready[s]) begin
-          assert (number_now[s] == taken_count[owner_now[s]])
+          assert (fault_inject || number_now[s] == taken_count[owner_now[s]])
           else
             $error(
                 "context %0d product %0d accepted out of program order", owner_now[s], number_now[s]
@@ -175,7 +188,7 @@ module sjp_ctx_lane_arb_checker (
 
       // every done goes back to the context whose product finished, once
       for (int c = 0; c < CONTEXTS; c++) begin
-        assert (!prod_done[c] || finished[c] + finish_now[c] > 0)
+        assert (fault_inject || !prod_done[c] || finished[c] + finish_now[c] > 0)
         else $error("product done for context %0d before the sequencer finished one", c);
         assert (finished[c] + finish_now[c] <= owed[c])
         else $error("context %0d has more products finished than granted", c);
@@ -227,5 +240,6 @@ bind sjp_ctx_lane_arb sjp_ctx_lane_arb_checker #(
     .job_prg_done(job_prg_done),
     .job_hold_request(job_hold_request),
     .job_hold_grant(job_hold_grant),
-    .offer_held(offer_held)
+    .offer_held(offer_held),
+    .slot_fault(slot_fault)
 );

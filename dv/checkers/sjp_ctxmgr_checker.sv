@@ -64,6 +64,7 @@ module sjp_ctxmgr_checker (
     job_status,
     load_entry,
     load_zeroizing,
+    entry_fault,
     post_now,
     pop_valid
 );
@@ -138,10 +139,16 @@ module sjp_ctxmgr_checker (
   input [3*CONTEXTS-1:0] job_status;
   input [3:0] load_entry;
   input load_zeroizing;
+  input [15:0] entry_fault;
   input [CONTEXTS-1:0] post_now;
   input pop_valid;
 
   localparam QUEUE_DEPTH = 16;
+
+  // A test that forces unused encodings turns off the assertions that such
+  // an encoding breaks at once, and checks the endings itself.
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
 
   function automatic [2:0] state_of(input int bank);
     return slot_state[bank*3+:3];
@@ -191,7 +198,8 @@ module sjp_ctxmgr_checker (
   ))
   else $error("zero_bank changed while waiting");
   for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_job_slot
-    assert property (hold(job_prg_valid[s], job_prg_ready[s]))
+    assert property (@(posedge clk) disable iff (!rst_n || fault_inject)
+        job_prg_valid[s] && !job_prg_ready[s] |=> job_prg_valid[s])
     else $error("job_prg_valid[%0d] dropped", s);
 
     // a slot held for key setup's wipe takes no program
@@ -271,7 +279,7 @@ module sjp_ctxmgr_checker (
       // leaves ACTIVE only with the flip, for RETIRED or ZEROIZING
       for (genvar s = 0; s < 2; s++) begin : g_slot
         // every slot change is one of the specification's table
-        assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        assert property (@(posedge clk) disable iff (!rst_n || fault_inject) $changed(
             state_of(2 * g + s)
         ) |-> ($past(
             state_of(2 * g + s)
@@ -335,7 +343,9 @@ module sjp_ctxmgr_checker (
           g
       ) == BANK_RETIRED)
       else $error("bank %0d pinned in state %0d", g, state_of(g));
-      assert property (@(posedge clk) disable iff (!rst_n) state_of(g) <= BANK_ZEROIZING)
+      assert property (@(posedge clk) disable iff (!rst_n || fault_inject) state_of(
+          g
+      ) <= BANK_ZEROIZING)
       else $error("bank %0d in an unknown state", g);
       assert property (@(posedge clk) disable iff (!rst_n) $past(
           state_of(g)
@@ -361,7 +371,7 @@ module sjp_ctxmgr_checker (
   else $error("load into bank %0d, not the free shadow slot", load_bank);
 
   // a running load owns its slot
-  assert property (@(posedge clk) disable iff (!rst_n) load_busy |-> state_of(
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) load_busy |-> state_of(
       load_bank
   ) == BANK_LOADING || state_of(
       load_bank
@@ -473,9 +483,22 @@ module sjp_ctxmgr_checker (
   // The unused slot encodings, which retire or zeroize the slot, are never
   // reached in normal operation.
   a_slot_state_named :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject)
       &slot_state_known)
   else $error("a bank slot in an unused state encoding");
+
+  // Nor is the unused phase of a command entry, which ends the command with
+  // its error, nor a running load whose slot left LOADING before the load
+  // was stopped, which stops it.
+  a_entry_phase_named :
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) entry_fault == '0)
+  else $error("a command entry in its unused phase");
+  a_load_slot_loading :
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject)
+      load_busy && !load_zeroizing && !load_abort |-> state_of(
+      load_bank
+  ) == BANK_LOADING)
+  else $error("load slot %0d left LOADING while the load runs", load_bank);
 
   // Key setup takes a waiting zeroization before a waiting load
   a_zero_before_load :
@@ -812,6 +835,7 @@ bind sjp_ctxmgr sjp_ctxmgr_checker #(
     .job_status(job_status),
     .load_entry(load_entry),
     .load_zeroizing(load_zeroizing),
+    .entry_fault(entry_fault),
     .post_now(post_now),
     .pop_valid(pop_valid)
 );
