@@ -210,6 +210,12 @@ module tb_sjp_ctxmgr;
   int late_abort_hits = 0;
   int private_jobs = 0;
 
+  // Fault injection: the tag of every command and the status that a command
+  // hit by a forced encoding must end with
+  bit fault_mode = 0;
+  logic [TAG_W-1:0] tag_of[int];
+  logic [2:0] fault_status[int];
+
   // Reference state per context, advanced at completion in push order
   logic [31:0] model_active[CONTEXTS];
   logic [31:0] model_staged[CONTEXTS];
@@ -258,6 +264,7 @@ module tb_sjp_ctxmgr;
   int seq_latency_max = 30;
   int seq_ready_percent = 100;
   bit seq_finish_together = 0;
+  bit seq_never_fail = 0;
   int seq_accepted[CONTEXTS];
   int seq_most_held[CONTEXTS];
   int seq_joint_dones = 0;
@@ -326,6 +333,17 @@ module tb_sjp_ctxmgr;
     p = pushed[c].pop_front();
     before_abort = (abort_epoch[c] > p.epoch);
     status_of[p.serial] = cpl_status;
+    if (fault_status.exists(p.serial)) begin
+      if (cpl_status != fault_status[p.serial])
+        error($sformatf(
+              "faulted command %0d status %0d, expected %0d",
+              p.serial,
+              cpl_status,
+              fault_status[p.serial]
+              ));
+      if (p.op == OP_KEY_LOAD) model_staged[c] = 0;
+      return;
+    end
     if (cpl_tag !== p.tag || cpl_op !== p.op) begin
       error($sformatf(
             "ctx %0d completion tag %0d op %0d, expected tag %0d op %0d",
@@ -461,6 +479,7 @@ module tb_sjp_ctxmgr;
         p.src = cmd_src;
         p.epoch = abort_epoch[cmd_ctx];
         p.serial = serial_of_src(cmd_src);
+        tag_of[p.serial] = cmd_tag;
         pushed[cmd_ctx].push_back(p);
         outstanding++;
         cmd_valid <= 0;
@@ -587,6 +606,9 @@ module tb_sjp_ctxmgr;
           seq_busy[s] = $urandom_range(seq_latency_max, 3);
           seq_ctx[s] = job_prg_desc[s*PRG_W+:CTX_W];
           serial = int'(job_prg_desc[s*PRG_W+SERIAL_LSB+:16]);
+          // a product whose job slot faulted while offered never runs
+          if (fault_mode && serial > seq_accepted[seq_ctx[s]] % 65536)
+            seq_accepted[seq_ctx[s]] = serial;
           if (serial != seq_accepted[seq_ctx[s]] % 65536)
             error($sformatf(
                   "context %0d product %0d accepted, program order expects %0d",
@@ -623,7 +645,7 @@ module tb_sjp_ctxmgr;
             job_prg_done[s] <= 1'b1;
             prod_expected_done[seq_ctx[s]]++;
             // a random verdict, which must reach the same context
-            if ($urandom_range(1) != 0) begin
+            if (!seq_never_fail && $urandom_range(1) != 0) begin
               job_prg_fail[s] <= 1'b1;
               prod_expected_fail[seq_ctx[s]]++;
             end
@@ -832,12 +854,339 @@ module tb_sjp_ctxmgr;
     return serial_next - 1;
   endfunction
 
+  // Fault injection. Each case writes an unused encoding into one state
+  // register for one cycle, as an upset would, in the middle of work.
+
+  function automatic int entry_of(int serial);
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (dut.entry_valid[i] && dut.entry_tag[i*TAG_W+:TAG_W] == tag_of[serial]) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic upset_entry(int serial);
+    int i;
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      i = entry_of(serial);
+      if (++waited > 100) $fatal(1, "command %0d has no entry to upset", serial);
+    end while (i < 0);
+    #1 dut.entry_phase[i*2+:2] = 2'd3;
+  endtask
+
+  task automatic upset_bank(int bank, logic [2:0] state);
+    @(posedge clk);
+    #1 dut.u_banks.slot_state[bank*3+:3] = state;
+  endtask
+
+  task automatic upset_job_slot(int slot);
+    @(posedge clk);
+    #1 dut.u_lane_arb.slot_state[slot*2+:2] = 2'd3;
+  endtask
+
+  task automatic wait_until_started(int serial, bit is_load);
+    int waited;
+    waited = 0;
+    while (is_load ? !load_started.exists(serial) : !job_issued.exists(serial)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > IdleLimit) $fatal(1, "command %0d never started", serial);
+    end
+  endtask
+
+  // Every slot of the lane arbiter is idle and no command holds a resource
+  task automatic check_released();
+    if (dut.u_lane_arb.slot_state != '0) error("a job slot is not idle after the fault");
+    if (dut.ctx_running != '0 || dut.load_busy) error("a job or load still runs after the fault");
+    if (dut.entry_valid != '0) error("a command entry is left after the fault");
+  endtask
+
+  task automatic fault_tests();
+    int e;
+    int s0;
+    int c;
+    int waited;
+    int bank;
+    int slot;
+    int owner;
+    int fails_before;
+    int dones_before;
+
+    // every context gets a key
+    for (c = 0; c < CONTEXTS; c++) begin
+      load(c);
+      push(c, OP_KEY_COMMIT);
+    end
+    wait_idle();
+
+    // A running job whose entry faults is aborted and completes BUS_ERROR,
+    // and the job behind it runs on the context's key.
+    e  = errors;
+    s0 = serial_next;
+    prod_count[0] = 0;
+    job(0, 200);
+    job(0);
+    wait_until_started(s0, 0);
+    repeat (40) @(posedge clk);
+    fault_status[s0] = ST_BUS_ERROR;
+    upset_entry(s0);
+    wait_idle();
+    if (prod_count[0] > 150) error("faulted job was not stopped");
+    if (status_of[s0+1] != ST_OK) error("job behind the faulted job");
+    check_banks();
+    check_released();
+    check_test("fault_entry_running_job", e);
+
+    // a waiting job whose entry faults never issues
+    e  = errors;
+    s0 = serial_next;
+    job(1, 100);
+    job(1);
+    job(1);
+    wait_until_started(s0, 0);
+    fault_status[s0+1] = ST_BUS_ERROR;
+    upset_entry(s0 + 1);
+    wait_idle();
+    if (job_issued.exists(s0 + 1)) error("faulted waiting job was issued");
+    if (status_of[s0] != ST_OK || status_of[s0+2] != ST_OK) error("jobs around the faulted job");
+    check_banks();
+    check_released();
+    check_test("fault_entry_waiting_job", e);
+
+    // A commit waiting for a load faults and completes KEY_INVALID. The
+    // load keeps its key, and the next commit takes it.
+    e = errors;
+    ks_latency_min = 600;
+    ks_latency_max = 600;
+    s0 = serial_next;
+    load(2);
+    push(2, OP_KEY_COMMIT);
+    wait_until_started(s0, 1);
+    fault_status[s0+1] = ST_KEY_INVALID;
+    upset_entry(s0 + 1);
+    wait_idle();
+    ks_latency_min = 20;
+    ks_latency_max = 200;
+    if (status_of[s0] != ST_OK) error("load before the faulted commit");
+    check_banks();
+    s0 = serial_next;
+    push(2, OP_KEY_COMMIT);
+    job(2);
+    wait_idle();
+    if (status_of[s0] != ST_OK || job_key[s0+1] != model_active[2]) error("commit after the fault");
+    check_banks();
+    check_released();
+    check_test("fault_entry_waiting_commit", e);
+
+    // A running load whose entry faults is stopped, its slot is cleared and
+    // it completes KEY_INVALID.
+    e = errors;
+    ks_latency_min = 2000;
+    ks_latency_max = 2000;
+    s0 = serial_next;
+    load(3);
+    push(3, OP_KEY_COMMIT);
+    wait_until_started(s0, 1);
+    repeat (50) @(posedge clk);
+    fault_status[s0] = ST_KEY_INVALID;
+    upset_entry(s0);
+    wait_idle();
+    ks_latency_min = 20;
+    ks_latency_max = 200;
+    if (load_finished[s0] - load_started[s0] > 200) error("faulted load was not stopped");
+    if (status_of[s0+1] != ST_KEY_INVALID) error("commit after the faulted load");
+    check_banks();
+    check_released();
+    check_test("fault_entry_running_load", e);
+
+    // A load that finished behind a long job faults before it is posted. It
+    // runs again, stopped at once, so key setup clears its slot.
+    e  = errors;
+    s0 = serial_next;
+    job(0, 300);
+    load(0);
+    wait_until_started(s0 + 1, 1);
+    waited = 0;
+    while (!load_finished.exists(s0 + 1)) begin
+      @(posedge clk);
+      if (++waited > IdleLimit) $fatal(1, "load behind the job did not finish");
+    end
+    repeat (5) @(posedge clk);
+    if (status_of.exists(s0 + 1) || slot_state_of(0, bank_state[7]) != BANK_READY)
+      error("finished load not waiting behind the job");
+    load_order.delete();
+    fault_status[s0+1] = ST_KEY_INVALID;
+    upset_entry(s0 + 1);
+    push(0, OP_KEY_COMMIT);
+    wait_idle();
+    if (load_order.size() != 1) error("faulted finished load did not clear its slot");
+    if (status_of[s0] != ST_OK || status_of[s0+2] != ST_KEY_INVALID)
+      error("commands around the faulted finished load");
+    check_banks();
+    check_released();
+    check_test("fault_entry_finished_load", e);
+
+    // A load waiting for key setup faults while its context has a staged
+    // key. It clears that slot, so the next commit fails.
+    e = errors;
+    load(1);
+    wait_idle();
+    ks_latency_min = 800;
+    ks_latency_max = 800;
+    s0 = serial_next;
+    load(2);
+    load(1);
+    wait_until_started(s0, 1);
+    repeat (20) @(posedge clk);
+    fault_status[s0+1] = ST_KEY_INVALID;
+    upset_entry(s0 + 1);
+    push(1, OP_KEY_COMMIT);
+    wait_idle();
+    ks_latency_min = 20;
+    ks_latency_max = 200;
+    if (status_of[s0] != ST_OK || status_of[s0+2] != ST_KEY_INVALID)
+      error("commands around the faulted waiting load");
+    check_banks();
+    check_released();
+    check_test("fault_entry_waiting_load", e);
+
+    // A slot that faults while it is loaded is cleared, never READY, and
+    // its load completes KEY_INVALID.
+    e = errors;
+    for (int state = 6; state <= 7; state++) begin
+      ks_latency_min = 400;
+      ks_latency_max = 400;
+      s0 = serial_next;
+      load(3);
+      push(3, OP_KEY_COMMIT);
+      wait_until_started(s0, 1);
+      repeat (30) @(posedge clk);
+      fault_status[s0] = ST_KEY_INVALID;
+      upset_bank(load_bank_of[s0], 3'(state));
+      wait_idle();
+      ks_latency_min = 20;
+      ks_latency_max = 200;
+      if (status_of[s0+1] != ST_KEY_INVALID) error("commit after the faulted slot");
+      check_banks();
+      check_released();
+    end
+    check_test("fault_bank_loading", e);
+
+    // A busy job slot faults: its product still finishes, and comes back
+    // done and failed to its context.
+    e = errors;
+    seq_never_fail = 1;
+    seq_latency_max = 60;
+    fails_before = prod_seen_fail[0];
+    s0 = serial_next;
+    job(0, 30);
+    wait_until_started(s0, 0);
+    waited = 0;
+    slot = -1;
+    while (slot < 0) begin
+      @(posedge clk);
+      if (++waited > IdleLimit) $fatal(1, "no job slot busy");
+      for (int t = 0; t < JOB_SLOTS; t++)
+        if (slot < 0 && dut.u_lane_arb.slot_state[t*2+:2] == 2'd2) slot = t;
+    end
+    upset_job_slot(slot);
+    wait_idle();
+    seq_latency_max = 30;
+    if (prod_seen_fail[0] != fails_before + 1)
+      error($sformatf("%0d failed products after a busy slot fault, expected 1",
+                      prod_seen_fail[0] - fails_before));
+    if (prod_seen_done[0] != prod_expected_done[0]) error("product dones after a busy slot fault");
+    if (status_of[s0] != ST_OK) error("job with a faulted busy slot");
+    check_released();
+    check_test("fault_job_slot_busy", e);
+
+    // An offered product whose slot faults comes back done and failed
+    // without running, and the slot takes the next product.
+    e = errors;
+    fails_before = prod_seen_fail[1];
+    dones_before = prod_seen_done[1];
+    seq_ready_percent = 0;
+    s0 = serial_next;
+    job(1, 8);
+    wait_until_started(s0, 0);
+    waited = 0;
+    slot = -1;
+    while (slot < 0) begin
+      @(posedge clk);
+      if (++waited > IdleLimit) $fatal(1, "no job slot offering");
+      for (int t = 0; t < JOB_SLOTS; t++)
+        if (slot < 0 && dut.u_lane_arb.slot_state[t*2+:2] == 2'd1 && !dut.u_lane_arb.slot_fresh[t])
+          slot = t;
+    end
+    prod_expected_done[1]++;
+    prod_expected_fail[1]++;
+    upset_job_slot(slot);
+    seq_ready_percent = 100;
+    wait_idle();
+    if (prod_seen_fail[1] != fails_before + 1) error("offered product did not fail");
+    if (prod_seen_done[1] != prod_expected_done[1]) error("product dones after an offer fault");
+    if (status_of[s0] != ST_OK) error("job with a faulted offer");
+    check_released();
+    check_test("fault_job_slot_offer", e);
+
+    // An idle slot and a held slot that fault return to idle without a done
+    e = errors;
+    dones_before = 0;
+    for (c = 0; c < CONTEXTS; c++) dones_before += prod_seen_done[c];
+    upset_job_slot(JOB_SLOTS - 1);
+    repeat (5) @(posedge clk);
+    hold_on = 1;
+    waited = 0;
+    while (job_hold_grant == '0) begin
+      @(posedge clk);
+      if (++waited > IdleLimit) $fatal(1, "no hold granted");
+    end
+    for (int t = 0; t < JOB_SLOTS; t++) if (job_hold_grant[t]) slot = t;
+    upset_job_slot(slot);
+    hold_on = 0;
+    while (job_hold_request != '0) @(posedge clk);
+    repeat (5) @(posedge clk);
+    owner = 0;
+    for (c = 0; c < CONTEXTS; c++) owner += prod_seen_done[c];
+    if (owner != dones_before) error("an idle or held slot fault reported a product done");
+    check_released();
+    seq_latency_max = 60;
+    for (c = 0; c < CONTEXTS; c++) seq_most_held[c] = 0;
+    job(2, 24);
+    wait_idle();
+    seq_latency_max = 30;
+    if (seq_most_held[2] != JOB_SLOTS) error("a job slot was lost after an idle or held slot fault");
+    check_test("fault_job_slot_idle_and_held", e);
+
+    // every context runs normally afterwards
+    e = errors;
+    seq_never_fail = 0;
+    s0 = serial_next;
+    for (c = 0; c < CONTEXTS; c++) begin
+      load(c);
+      push(c, OP_KEY_COMMIT);
+      job(c, 6);
+    end
+    wait_idle();
+    for (int k = 0; k < 3 * CONTEXTS; k++) if (status_of[s0+k] != ST_OK) error("command after the faults");
+    check_banks();
+    check_released();
+    for (c = 0; c < CONTEXTS; c++) begin
+      if (pushed[c].size() != 0) error($sformatf("ctx %0d lost completions", c));
+      if (prod_seen_done[c] != prod_expected_done[c]) error($sformatf("ctx %0d product dones", c));
+    end
+    check_test("fault_then_normal", e);
+  endtask
+
   initial begin
     int e;
     int s0;
     int c;
     int waited;
     ready = 0;
+    fault_mode = $test$plusargs("FAULT_INJECT");
     for (c = 0; c < CONTEXTS; c++) begin
       abort_epoch[c] = 0;
       model_active[c] = 0;
@@ -870,6 +1219,13 @@ module tb_sjp_ctxmgr;
     wait_idle();
     if (status_of[0] != ST_NO_KEY) error("job without key not NO_KEY");
     check_test("reset_and_ready", e);
+
+    // +FAULT_INJECT runs only the fault injection cases
+    if (fault_mode) begin
+      fault_tests();
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
 
     // load, commit, jobs
     e  = errors;
