@@ -185,13 +185,20 @@ module sjp_seq_checker (
     end
   endgenerate
 
-  // the fail bit goes with the done pulse of a VERIFY program only
+  // A fault-injection test forces unused encodings, so it switches off the
+  // assertions that say normal operation never reaches them.
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
+
+  // The fail bit goes with the done pulse of a VERIFY program only. A product
+  // fails only from an unused step encoding.
   generate
     for (slot_g = 0; slot_g < JOB_SLOTS; slot_g = slot_g + 1) begin : g_fail
       assert property (@(posedge clk) disable iff (!rst_n) job_prg_fail[slot_g] |-> job_prg_done[slot_g])
       else $error("slot %0d fail bit without done", slot_g);
 
-      assert property (@(posedge clk) disable iff (!rst_n) job_prg_fail[slot_g] |-> kind_of(
+      assert property (@(posedge clk) disable iff (!rst_n || fault_inject)
+                       job_prg_fail[slot_g] |-> kind_of(
           slot_g
       ) == PRG_VERIFY)
       else $error("slot %0d fail bit from a product", slot_g);
@@ -395,10 +402,14 @@ module sjp_seq_slot_checker (
     prg_done,
     prg_fail,
     state_named,
-    fault
+    fault,
+    trees,
+    tree_issued,
+    tree_returned
 );
   parameter FENCE_W = 3;
   parameter LONG_W = 5;
+  parameter TREE_W = 3;
 
   input logic clk;
   input logic rst_n;
@@ -420,6 +431,12 @@ module sjp_seq_slot_checker (
   input logic prg_fail;
   input logic state_named;
   input logic fault;
+  input logic [TREE_W-1:0] trees;
+  input logic tree_issued;
+  input logic tree_returned;
+
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
 
   // short-fence count
   assert property (@(posedge clk) disable iff (!rst_n) fence_returned |-> fences != '0)
@@ -459,19 +476,30 @@ module sjp_seq_slot_checker (
   ))
   else $error("slot %0d VERIFY done before its long fence returned", slot_id);
 
-  assert property (@(posedge clk) disable iff (!rst_n) prg_fail |-> prg_done && verify)
+  assert property (@(posedge clk) disable iff (!rst_n) prg_fail |-> prg_done && (verify || fault))
   else $error("slot %0d fail bit outside the done pulse of a VERIFY", slot_id);
 
+  // tree results in flight, every one back before the program is done
+  assert property (@(posedge clk) disable iff (!rst_n) tree_returned |-> trees != '0)
+  else $error("slot %0d tree count underflows", slot_id);
+
+  assert property (@(posedge clk) disable iff (!rst_n) tree_issued |-> trees != '1)
+  else $error("slot %0d tree count overflows", slot_id);
+
+  assert property (@(posedge clk) disable iff (!rst_n) prg_done |-> trees == '0)
+  else $error("slot %0d done with a tree result still on its way", slot_id);
+
   // The unused step encodings, which end the program as failed, are never
-  // reached in normal operation.
-  assert property (@(posedge clk) disable iff (!rst_n) state_named && !fault)
+  // reached in normal operation. A fault-injection run forces them.
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) state_named && !fault)
   else $error("slot %0d in an unused step encoding", slot_id);
 
 endmodule
 
 bind sjp_seq_slot sjp_seq_slot_checker #(
     .FENCE_W(FENCE_W),
-    .LONG_W (LONG_W)
+    .LONG_W (LONG_W),
+    .TREE_W (TREE_W)
 ) u_sjp_seq_slot_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -492,7 +520,10 @@ bind sjp_seq_slot sjp_seq_slot_checker #(
     .prg_done(prg_done),
     .prg_fail(prg_fail),
     .state_named(seq_state <= S_VB),
-    .fault(seq_fault)
+    .fault(seq_fault),
+    .trees(seq_trees),
+    .tree_issued(tree_issued),
+    .tree_returned(tree_returned)
 );
 
 // Assertions of the redundant store's copy requests, bound into every instance
@@ -510,7 +541,8 @@ module sjp_seq_redundant_checker (
     write_request,
     copy_read_grant,
     read_pending_copy,
-    copy_held
+    copy_held,
+    copy_named
 );
   parameter SLOTS = 4;
   parameter RS_W = 10;
@@ -528,6 +560,10 @@ module sjp_seq_redundant_checker (
   input logic copy_read_grant;
   input logic read_pending_copy;
   input logic copy_held;
+  input logic copy_named;
+
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
 
   // a waiting copy request holds still
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -555,6 +591,11 @@ module sjp_seq_redundant_checker (
                    ks_rs_valid && ks_rs_copy && ks_rs_ready |-> copy_held)
   else $error("copy written before its source word was read");
 
+  // The copy's unused state, which drops the copy back to its read, is never
+  // reached in normal operation. A fault-injection run forces it.
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) copy_named)
+  else $error("copy in its unused state encoding");
+
 endmodule
 
 bind sjp_seq_redundant sjp_seq_redundant_checker #(
@@ -573,5 +614,6 @@ bind sjp_seq_redundant sjp_seq_redundant_checker #(
     .write_request(write_request),
     .copy_read_grant(copy_read_grant),
     .read_pending_copy(read_pending_copy),
-    .copy_held(copy_state == COPY_HELD)
+    .copy_held(copy_state == COPY_HELD),
+    .copy_named(copy_state != 2'd3)
 );

@@ -92,6 +92,7 @@ module sjp_seq_slot (
   localparam [1:0] SLOT_ID = SLOT_INDEX;
   localparam FENCE_W = 3;
   localparam LONG_W = 5;
+  localparam TREE_W = 3;
   localparam [31:0] B_LANES_FULL = LANES;
   localparam [BOUND_W-1:0] B_LANES = B_LANES_FULL[BOUND_W-1:0];
   localparam [BOUND_W-1:0] B_TWO = 2;
@@ -146,6 +147,8 @@ module sjp_seq_slot (
   reg [CADDR_W-1:0] seq_mat_offset;
   reg [FENCE_W-1:0] seq_fences;
   reg [LONG_W-1:0] seq_long_fences;
+  reg [TREE_W-1:0] seq_trees;
+  reg seq_mr_sent;
   reg [31:0] seq_tail_value;
   reg seq_tail_valid;
 
@@ -373,12 +376,38 @@ module sjp_seq_slot (
     end
   end
 
+  // Tree results still on their way, and whether the program has sent its
+  // s_r. A faulted program leaves the drain only once the tree has returned
+  // all of its results and, if s_r went out, its redundant word is written.
+  // The tree outlasts the short fences, so a late s_r, sigma or z_r would
+  // otherwise land in the slot's next program.
+  wire tree_issued = op_grant && op_word[LOP_DST_TREE] && op_word[LOP_LAST];
+  wire tree_returned = tree_valid && (tree_slot == SLOT_ID);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_trees <= {TREE_W{1'b0}};
+    end else if (tree_issued && !tree_returned) begin
+      seq_trees <= seq_trees + 1'b1;
+    end else if (!tree_issued && tree_returned) begin
+      seq_trees <= seq_trees - 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seq_mr_sent <= 1'b0;
+    else if (slot_start) seq_mr_sent <= 1'b0;
+    else if (op_grant && seq_state == S_E1M && row_is_last) seq_mr_sent <= 1'b1;
+  end
+
+  wire fault_settled = (seq_trees == {TREE_W{1'b0}}) && (rs_z_written || !seq_mr_sent);
+  wire results_in = seq_fault ? fault_settled : rs_z_written;
+
   // The program stops counting as running in the cycle its last fence
   // returns, while the count still shows it. A younger program then leaves its
   // hazard wait in time to issue in the write cycle of our last result.
   wire last_fence_returning = fence_returned && (seq_fences == {{(FENCE_W - 1) {1'b0}}, 1'b1});
   wire verdict_pending = seq_verify && !long_fences_clear;
-  wire program_finished = (seq_state == S_DRAIN) && (rs_z_written || seq_fault) && !verdict_pending &&
+  wire program_finished = (seq_state == S_DRAIN) && results_in && !verdict_pending &&
       (fences_clear || last_fence_returning);
   assign slot_running = slot_busy && !program_finished;
 
@@ -541,7 +570,7 @@ module sjp_seq_slot (
           slot_start <= 1'b1;
         end
         S_DRAIN:
-        if (fences_clear && (rs_z_written || seq_fault) && !verdict_pending) begin
+        if (fences_clear && results_in && !verdict_pending) begin
           seq_state <= S_IDLE;
           prg_done  <= 1'b1;
           prg_fail  <= (seq_verify && check_fail) || seq_fault;
@@ -551,8 +580,8 @@ module sjp_seq_slot (
         ;
 
         // An unused encoding can only come from a fault. We end the program
-        // through the drain with a failed verdict and without waiting for its
-        // redundant word, which may never come.
+        // through the drain with a failed verdict, and wait for its redundant
+        // word only if its s_r was sent, because otherwise it never comes.
         default: begin
           seq_state <= S_DRAIN;
           seq_fault <= 1'b1;
