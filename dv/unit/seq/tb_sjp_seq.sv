@@ -14,6 +14,7 @@ module tb_sjp_seq;
   `include "sjp_params.vh"
   `include "sjp_defs.vh"
   `include "sjp_tables.vh"
+  `include "sjp_seq_slot.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam WIDE = 4352;
@@ -737,6 +738,7 @@ module tb_sjp_seq;
 
   int verify_passes = 0;
   int verify_failures = 0;
+  bit fault_forced[SLOTS];
 
   // completion check of slot s
   task automatic finish(int s, bit fail);
@@ -753,6 +755,14 @@ module tb_sjp_seq;
     string what = $sformatf("slot %0d class %0d group %0d", s, p.a, p.group);
     done_cycle[s]   = cycle;
     last_latency[s] = cycle - start_cycle[s];
+
+    // a faulted program ends failed, and its z vector holds no known value
+    if (fault_forced[s]) begin
+      fault_forced[s] = 1'b0;
+      check(fail, $sformatf("%s: faulted program not reported failed", what));
+      if (p.kind != PRG_VERIFY && vector_version[p.z] == p.id) vector_version[p.z] = NoVersion;
+      return;
+    end
     read_back(s, p.z, p.a, z, right_ok);
     z_r = rs_read(p.z);
     x_value = operand_value(p.x_src, p.x_version, p.bank, p.group, p.y_kind, {what, " x"});
@@ -972,10 +982,12 @@ module tb_sjp_seq;
       last_short_fence[int'(op[LOP_SLOT+:2])] = cycle;
   end
 
+  wire [4:0] slot_step[SLOTS];
   genvar slot_g;
   generate
     for (slot_g = 0; slot_g < SLOTS; slot_g = slot_g + 1) begin : g_barrier
       wire [4:0] state = pair.u_seq.g_slot[slot_g].u_slot.seq_state;
+      assign slot_step[slot_g] = state;
       wire waits_fence = (state == pair.u_seq.g_slot[slot_g].u_slot.S_MU) ||
           (state == pair.u_seq.g_slot[slot_g].u_slot.S_E1T) ||
           (state == pair.u_seq.g_slot[slot_g].u_slot.S_E1M) ||
@@ -1767,6 +1779,136 @@ module tb_sjp_seq;
     end
   endtask
 
+  // Fault injection. Each case forces an unused encoding for one cycle in the
+  // middle of work, then checks the ending, and that the same unit then runs
+  // normal work correctly. The cycle watchdogs catch a hang.
+  logic [4:0] forced_step;
+
+  task automatic force_step(int s);
+    fault_forced[s] = 1'b1;
+    case (s)
+      0: force pair.u_seq.g_slot[0].u_slot.seq_state = forced_step;
+      1: force pair.u_seq.g_slot[1].u_slot.seq_state = forced_step;
+      default: force pair.u_seq.g_slot[2].u_slot.seq_state = forced_step;
+    endcase
+    @(posedge clk);
+    #1;
+    case (s)
+      0: release pair.u_seq.g_slot[0].u_slot.seq_state;
+      1: release pair.u_seq.g_slot[1].u_slot.seq_state;
+      default: release pair.u_seq.g_slot[2].u_slot.seq_state;
+    endcase
+  endtask
+
+  // waits until slot s is in step and has been granted there a number of
+  // times, and returns at the falling edge
+  task automatic wait_step(int s, int step, int grants);
+    int waited = 0;
+    while (slot_step[s] != 5'(step) || grants > 0) begin
+      @(negedge clk);
+      if (slot_step[s] == 5'(step) && pair.u_seq.slot_grant[s] && grants > 0) grants--;
+      waited++;
+      if (waited > DoneLimit) $fatal(1, "slot %0d never reached step %0d", s, step);
+    end
+  endtask
+
+  // A program on slot s faulted at a step, next to a normal product on
+  // another slot. A normal product follows on s at once, while results of the
+  // faulted program may still be on their way.
+  task automatic step_fault(program_t p, int step, int grants, int encoding);
+    int s = p.slot;
+    int neighbour = (s + 1) % JOB_SLOTS;
+    forced_step = 5'(encoding);
+    fork
+      begin
+        run_program(p);
+        check(!fault_forced[s], $sformatf("slot %0d: no faulted done", s));
+        run_product(s, p.a, p.bank, SRC_WRAM, SRC_WRAM, 24, 25, 29 + s);
+      end
+      begin
+        wait_step(s, step, grants);
+        force_step(s);
+      end
+      run_product(neighbour, p.a, p.bank, SRC_WRAM, SRC_WRAM, 24, 25, 26 + neighbour);
+    join
+  endtask
+
+  // key setup's copy with its state forced to the unused encoding
+  int copy_writes = 0;
+  int copy_watch = -1;
+  always @(posedge clk)
+    if (rst_n && pair.u_seq.u_redundant.rs_write_enable &&
+        int'(pair.u_seq.u_redundant.rs_write_address) == copy_watch)
+      copy_writes <= copy_writes + 1;
+
+  task automatic copy_fault(int destination, int source, int held);
+    int waited = 0;
+    int writes;
+    rs_write(destination, ~rs_read(source));
+    copy_watch = destination;
+    writes = copy_writes;
+    fork
+      rs_copy(destination, source);
+      begin
+        while (pair.u_seq.u_redundant.copy_state != 2'(held ? 2 : 1)) begin
+          @(negedge clk);
+          waited++;
+          if (waited > DoneLimit) $fatal(1, "copy never reached its step");
+        end
+        force pair.u_seq.u_redundant.copy_state = 2'd3;
+        @(posedge clk);
+        #1;
+        release pair.u_seq.u_redundant.copy_state;
+      end
+    join
+    @(negedge clk);
+    check(rs_read(destination) == rs_read(source), $sformatf(
+          "copy faulted in step %0d: word %h, source %h", held ? 2 : 1, rs_read(destination),
+          rs_read(source)));
+    check(copy_writes - writes == 1, $sformatf(
+          "copy faulted in step %0d wrote %0d times", held ? 2 : 1, copy_writes - writes));
+    copy_watch = -1;
+  endtask
+
+  task automatic test_faults();
+    int a = CLASSES > 1 ? 2 : 1;
+    int bank = 1;
+    int first = RS_BANK_BASE + bank * BANK_SCALARS + BS_Q;
+    program_t p;
+    new_key(bank, a, 1'b0);
+    load_inverses(bank, a);
+    fresh_operands(a, bank, 16, 4);
+    fresh_operands(a, bank, 24, 2);
+
+    // program steps: at the start, in the middle of the split and with tree
+    // results in flight, waiting for q, at the end, in the second term of
+    // PRODUCT2 and in VERIFY
+    step_fault(product(0, a, bank, SRC_WRAM, SRC_WRAM, 16, 17, 20), S_HL, 1, 21);
+    step_fault(product(2, a, bank, SRC_WRAM, SRC_WRAM, 17, 16, 23), S_E1M, 1, 25);
+    step_fault(product(1, a, bank, SRC_WRAM, SRC_BANK, 18, 0, 21), S_E1O, 0, 22);
+    step_fault(product(2, a, bank, SRC_WRAM, SRC_WRAM, 16, 18, 22), S_E2O, 0, 23);
+    step_fault(product(0, a, bank, SRC_WRAM, SRC_WRAM, 17, 19, 23), S_ZQ, 0, 31);
+    step_fault(product(1, a, bank, SRC_WRAM, SRC_WRAM, 19, 17, 20), S_ZT, 0, 27);
+    step_fault(product(2, a, bank, SRC_WRAM, SRC_WRAM, 16, 16, 21), S_XB, 0, 24);
+    step_fault(plus(product(0, a, bank, SRC_WRAM, SRC_WRAM, 17, 18, 22), 19, SRC_WRAM, 0, 16),
+               S_H2R, 1, 29);
+    step_fault(verify_program(1, a, bank, 16, 17, 23), S_VB, 0, 30);
+
+    // key setup's copy, faulted while it reads and while it holds the word,
+    // then a normal copy and products
+    copy_fault(first, 16, 0);
+    copy_fault(first + 1, RS_BANK_BASE + bank * BANK_SCALARS + BS_N, 1);
+    fork
+      run_product(0, a, bank, SRC_WRAM, SRC_WRAM, 16, 17, 20);
+      copy_fault(first + 2, 18, 1);
+    join
+    rs_copy(first + 3, 19);
+    @(negedge clk);
+    check(rs_read(first + 3) == vector_now(19) [31:0], "copy after the faulted copies");
+    run_product(1, a, bank, SRC_WRAM, SRC_WRAM, 20, 18, 21);
+    run_product(2, a, bank, SRC_WRAM, SRC_WRAM, 21, 20, 22);
+  endtask
+
   initial begin
     int seed = SEED;
     void'($value$plusargs("seed=%d", seed));
@@ -1785,6 +1927,14 @@ module tb_sjp_seq;
     #1;
     cram_load = 1'b0;
     repeat (2) @(negedge clk);
+
+    if ($test$plusargs("FAULT_INJECT")) begin
+      test_faults();
+      repeat (50) @(negedge clk);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "sequencer fault test failed");
+      $finish;
+    end
 
     test_classes();
     test_sources();
