@@ -13,6 +13,7 @@ module sjp_revconv_checker #(
     rc_req_sink_ks,
     rc_req_exact,
     rc_done,
+    rc_bus_error,
     rc_rd_valid,
     rc_rd_ready,
     rc_rd_addr,
@@ -35,6 +36,7 @@ module sjp_revconv_checker #(
     digit_c,
     reduce_valid,
     reduce_negative,
+    rec_out_valid,
     rec_fault
 );
 
@@ -49,6 +51,7 @@ module sjp_revconv_checker #(
   input logic rc_req_sink_ks;
   input logic rc_req_exact;
   input logic rc_done;
+  input logic rc_bus_error;
   input logic rc_rd_valid;
   input logic rc_rd_ready;
   input logic [WADDR_W-1:0] rc_rd_addr;
@@ -71,6 +74,7 @@ module sjp_revconv_checker #(
   input logic [11:0] digit_c;
   input logic reduce_valid;
   input logic reduce_negative;
+  input logic rec_out_valid;
   input logic rec_fault;
 
   // request handshakes hold their payload
@@ -150,6 +154,9 @@ module sjp_revconv_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) rc_wr_done |-> beats_owed == 0)
   else $error("write response before the last beat");
 
+  assert property (@(posedge clk) disable iff (!rst_n) rc_done |-> !rec_out_valid)
+  else $error("result words left in the output FIFO at done");
+
   // key store results
   // A sink request writes its words in order from its address, each exactly
   // once, and touches no AXI channel. An exact request reads no modulus.
@@ -192,7 +199,7 @@ module sjp_revconv_checker #(
   else $error("key store write outside the result, or a word written twice");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rc_done && active_sink |-> stores == words_requested)
+      rc_done && active_sink && !rc_bus_error |-> stores == words_requested)
   else $error("key store conversion done with words unwritten");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,8 +207,12 @@ module sjp_revconv_checker #(
   else $error("modulus read in an exact conversion");
 
   // The unused encoding of the reconstruction, which ends the conversion with
-  // an error, is never reached in normal operation.
-  assert property (@(posedge clk) disable iff (!rst_n) !rec_fault)
+  // an error, is never reached in normal operation, nor is the write's
+  // fault ending. A fault-injection run forces it, so it turns this off.
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
+
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) !rec_fault)
   else $error("reconstruction in its unused state encoding");
 
 endmodule
@@ -220,6 +231,7 @@ bind sjp_revconv sjp_revconv_checker #(
     .rc_req_sink_ks(rc_req_sink_ks),
     .rc_req_exact(rc_req_exact),
     .rc_done(rc_done),
+    .rc_bus_error(rc_bus_error),
     .rc_rd_valid(rc_rd_valid),
     .rc_rd_ready(rc_rd_ready),
     .rc_rd_addr(rc_rd_addr),
@@ -242,5 +254,6 @@ bind sjp_revconv sjp_revconv_checker #(
     .digit_c(u_mrc.mrc_c_s16),
     .reduce_valid(u_recon.u_final.final_valid_g7 && u_recon.u_final.final_tail_g7),
     .reduce_negative(u_recon.u_final.final_low_borrow[9]),
-    .rec_fault(u_recon.rec_fault || u_recon.rec_state == 3'd7)
+    .rec_out_valid(rc_rec_out_valid),
+    .rec_fault(u_recon.rec_fault || u_recon.rec_state == 3'd7 || rc_faulted)
 );

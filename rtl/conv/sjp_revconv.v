@@ -4,6 +4,8 @@
 // key store, then run the mixed-radix digits and the reconstruction. An abort
 // before the write request stops every step and waits for the pipelines to
 // drain, and an abort after it sends the remaining beats without strobes.
+// A fault of the reconstruction while we write ends the same way, with the
+// error bit set, and a result for the key store stops at the fault.
 // For the private operation a request can instead write its words into the
 // key store, which no abort stops, and can skip the reduction.
 module sjp_revconv #(
@@ -123,6 +125,7 @@ module sjp_revconv #(
   reg rc_write_requested;
   reg [WORDS_W:0] rc_beats;
   reg rc_strobe_off;
+  reg rc_faulted;
 
   reg rc_load_valid;
   reg [CH_W-1:0] rc_load_channel;
@@ -149,6 +152,7 @@ module sjp_revconv #(
   wire rc_storing = rc_write_phase && rc_sink_ks;
   wire rc_store_valid = rc_storing && rc_rec_out_valid;
   wire rc_store_accept = rc_store_valid && rc_ks_req_ready;
+  wire rc_write_fault = rc_rec_fault || rc_faulted;
 
   // channel count of the class
   wire [CH_W-1:0] rc_req_channels = ({{(CH_W - CLASS_W) {1'b0}}, rc_req_class} << LANE_BITS) + 1'b1;
@@ -282,13 +286,19 @@ module sjp_revconv #(
             rc_beats <= rc_beats + 1'b1;
           if (rc_write_requested && (rc_beats == {1'b0, rc_words})) rc_state <= ST_RESPONSE;
           if (rc_sink_ks && (rc_beats == {1'b0, rc_words})) rc_state <= ST_DONE;
+          // A key store write already offered is let through first.
+          if (rc_sink_ks && rc_faulted && (!rc_store_valid || rc_store_accept)) begin
+            rc_bus_error <= 1'b1;
+            rc_state <= ST_DRAIN;
+          end
         end
         ST_RESPONSE: begin
           if (rc_wr_done) begin
-            rc_bus_error <= rc_wr_error;
-            rc_state <= ST_DONE;
+            rc_bus_error <= rc_wr_error || rc_faulted;
+            rc_state <= rc_faulted ? ST_DRAIN : ST_DONE;
           end
         end
+        // Words of a faulted result left in the output FIFO are dropped here.
         ST_DRAIN: begin
           if (!rc_mrc_busy && !rc_rec_busy && !rc_rd_valid && (rc_read_issued == rc_read_received))
             rc_state <= ST_DONE;
@@ -304,9 +314,11 @@ module sjp_revconv #(
 
   // write client
   assign rc_wr_req_valid = rc_write_phase && !rc_sink_ks && !rc_write_requested;
-  assign rc_wr_req_addr = rc_dst;
+  assign rc_wr_req_addr  = rc_dst;
   assign rc_wr_req_words = {1'b0, rc_words};
-  assign rc_wr_data_valid = rc_write_phase && rc_write_requested && rc_rec_out_valid;
+  wire rc_filler_valid = rc_faulted && rc_strobe_off && (rc_beats != {1'b0, rc_words});
+  assign rc_wr_data_valid = rc_write_phase && rc_write_requested &&
+      (rc_rec_out_valid || rc_filler_valid);
   assign rc_wr_data = rc_strobe_off ? {DWORD{1'b0}} : rc_rec_out_data;
   assign rc_wr_data_strobe_off = rc_strobe_off;
 
@@ -315,7 +327,18 @@ module sjp_revconv #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rc_strobe_off <= 1'b0;
     else if (rc_state == ST_IDLE) rc_strobe_off <= 1'b0;
-    else if (rc_abort && (!rc_wr_data_valid || rc_wr_data_ready)) rc_strobe_off <= 1'b1;
+    else if ((rc_abort || rc_write_fault) && (!rc_wr_data_valid || rc_wr_data_ready))
+      rc_strobe_off <= 1'b1;
+  end
+
+  // reconstruction fault
+  // The flag rises a cycle after the fault, when the reads in flight have
+  // reached the output FIFO. From then on a beat the FIFO cannot give goes
+  // out as zeros without strobes, so the burst still gets all its beats.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rc_faulted <= 1'b0;
+    else if (rc_state == ST_IDLE) rc_faulted <= 1'b0;
+    else if (rc_rec_fault) rc_faulted <= 1'b1;
   end
 
   // key store client
@@ -380,7 +403,8 @@ module sjp_revconv #(
       .rec_ks_rsp_data(rc_ks_rsp_data),
       .rec_out_valid(rc_rec_out_valid),
       .rec_out_data(rc_rec_out_data),
-      .rec_out_ready((rc_write_phase && rc_write_requested && rc_wr_data_ready) || rc_store_accept)
+      .rec_out_ready((rc_write_phase && rc_write_requested && rc_wr_data_ready) || rc_store_accept ||
+                     (rc_state == ST_DRAIN))
   );
 
 endmodule

@@ -355,7 +355,10 @@ module sjp_revconv_final #(
 
   assign fin_out_valid = (out_count != 3'd0);
   assign fin_out_data = out_fifo[out_head];
+  // Words in the output FIFO or on their way to it count as busy, so the
+  // drain after a fault waits until they are taken out.
   assign fin_busy = final_valid_g1 || final_valid_g2 || final_valid_g3 || final_valid_g4 ||
-      final_valid_g5 || final_valid_g6 || final_valid_g7 || b_wr_en;
+      final_valid_g5 || final_valid_g6 || final_valid_g7 || b_wr_en || out_read_s1 || out_read_s2 ||
+      (out_count != 3'd0);
 
 endmodule
