@@ -182,8 +182,11 @@ module tb_sjp_revconv;
   bit beat_strobe_off[$];
   longint cycle = 0;
   longint abort_cycle = -1;
+  longint fault_cycle = -1;
   longint beat_offer_cycle = -1;
   int late_strobed_beats;
+  int late_fault_beats;
+  int writes_at_fault;
 
   always @(posedge clk) begin
     wr_req_ready_q  <= ($urandom_range(99) >= wr_stall);
@@ -208,6 +211,11 @@ module tb_sjp_revconv;
       if (!rc_wr_data_strobe_off && abort_cycle >= 0) begin
         if ((beat_offer_cycle < 0 ? cycle : beat_offer_cycle) > abort_cycle)
           late_strobed_beats <= late_strobed_beats + 1;
+      end
+      // A fault takes the strobes off from the second cycle after it.
+      if (!rc_wr_data_strobe_off && fault_cycle >= 0) begin
+        if ((beat_offer_cycle < 0 ? cycle : beat_offer_cycle) > fault_cycle + 1)
+          late_fault_beats <= late_fault_beats + 1;
       end
     end
   end
@@ -342,7 +350,8 @@ module tb_sjp_revconv;
   // goes into field n_field of a random bank (nothing for an exact request),
   // and a sink request writes at key store address dst_ks.
   // aborts: 1 in the digit phase, 2 in mid-write, 5 in the key store writes;
-  // resets: 3 early, 4 in mid-write
+  // resets: 3 early, 4 in mid-write; faults: 6 in mid-write, 7 at the write
+  // request, 8 in the key store writes, 9 in the reconstruction
   task automatic run_conversion(input string name, input int classes, input int words,
                                 input wide_t n_value, input int n_field, input wide_t x_value,
                                 input int abort_mode, input bit sink, input bit exact,
@@ -357,6 +366,7 @@ module tb_sjp_revconv;
     longint start_cycle;
     string reason = "";
     bit reset_seen = 1'b0;
+    bit fault_point = 1'b0;
     int accepts_before;
     longint offered;
     int limit = ChannelLimit * k * k;
@@ -372,7 +382,9 @@ module tb_sjp_revconv;
     // request
     clear_write_counts();
     abort_cycle = -1;
+    fault_cycle = -1;
     late_strobed_beats = 0;
+    late_fault_beats = 0;
     if (!request_now) @(posedge clk);
     request_now = 1'b0;
     rc_req_vec <= VEC_W'(vec);
@@ -412,6 +424,29 @@ module tb_sjp_revconv;
           do @(negedge clk); while (ks_writes < words / 2);
           rc_abort <= 1'b1;
           abort_cycle = cycle;
+        end else if (abort_mode >= 6) begin
+          // the reconstruction in its unused state for one cycle, while a beat
+          // or a key store write waits where the sink stalls
+          do begin
+            @(negedge clk);
+            if (cycle > start_cycle + limit) $fatal(1, "%s: fault point not reached", name);
+            case (abort_mode)
+              6:
+              fault_point = beats_seen >= words / 2 &&
+                  (wr_stall == 0 || (rc_wr_data_valid && !rc_wr_data_ready));
+              7: fault_point = rc_wr_req_valid;
+              8:
+              fault_point = ks_writes >= words / 2 &&
+                  (ks_stall == 0 || (rc_ks_req_valid && rc_ks_req_write && !rc_ks_req_ready));
+              default:
+              fault_point = dut.u_recon.rec_state == 3'd1 && dut.u_recon.horner_channel < k / 2;
+            endcase
+          end while (!fault_point);
+          writes_at_fault = ks_writes;
+          fault_cycle = cycle;
+          force dut.u_recon.rec_state = 3'd7;
+          @(negedge clk);
+          release dut.u_recon.rec_state;
         end else if (abort_mode == 3 || abort_mode == 4) begin
           if (abort_mode == 3) repeat ($urandom_range(k * 8, 20)) @(posedge clk);
           else
@@ -455,6 +490,9 @@ module tb_sjp_revconv;
     else if (exact && ks_reads != 0) begin
       errors++;
       reason = $sformatf("%0d key store reads in an exact conversion", ks_reads);
+    end else if (abort_mode >= 6) begin
+      reason = fault_ending(abort_mode, sink, dst_ks, words, expected, snapshot);
+      if (reason != "") errors++;
     end else if (sink) begin
       // an abort never stops a conversion into the key store
       if (write_requests != 0 || beat_data.size() != 0) begin
@@ -525,6 +563,39 @@ module tb_sjp_revconv;
     clear_write_counts();
     repeat ($urandom_range(5)) @(posedge clk);
   endtask
+
+  // A faulted conversion ends with its error bit. The burst it requested
+  // still gets every beat and its response, and a key store result stops
+  // within the writes already under way, each of them correct.
+  function automatic string fault_ending(int mode, bit sink, int dst, int words, wide_t expected,
+                                         logic [63:0] snapshot[KS_DEPTH]);
+    if (!rc_bus_error) return "no error bit after the fault";
+    if (mode == 9) begin
+      if (write_requests != 0 || beat_data.size() != 0 || ks_writes != 0)
+        return "result written after a fault in the reconstruction";
+      return "";
+    end
+    if (sink) begin
+      if (write_requests != 0 || beat_data.size() != 0)
+        return "AXI write in a key store conversion";
+      if (ks_writes >= words || ks_writes > writes_at_fault + 3)
+        return $sformatf("%0d key store writes, %0d at the fault", ks_writes, writes_at_fault);
+      return check_key_store(snapshot, dst, ks_writes, expected);
+    end
+    if (ks_writes != 0) return "key store written";
+    if (write_requests != 1 || responses_sent != 1) return "write request or response";
+    if (beat_data.size() != words)
+      return $sformatf("%0d beats for %0d words", beat_data.size(), words);
+    for (int beat = 0; beat < words; beat++) begin
+      if (!beat_strobe_off[beat] && beat_data[beat] != expected[beat*64+:64])
+        return $sformatf("strobed beat %0d wrong", beat);
+      if (beat_strobe_off[beat] && beat_data[beat] != 64'd0)
+        return $sformatf("beat %0d without strobes carries data", beat);
+    end
+    if (late_fault_beats != 0) return "strobed beat offered after the fault";
+    if (!beat_strobe_off[words-1]) return "last beat strobed after the fault";
+    return "";
+  endfunction
 
   function automatic int class_of(int bits);
     return (bits + 32 * LANES - 1) / (32 * LANES);
@@ -682,13 +753,39 @@ module tb_sjp_revconv;
     clear_write_counts();
   endtask
 
-  initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (5) @(posedge clk);
+  // Faults in every phase of the write and in the reconstruction, each
+  // followed by conversions that must come out right, first with the stalls
+  // and then without them.
+  task automatic run_faults();
+    for (int trial = 0; trial < 2; trial++) begin
+      automatic wide_t n_value = random_modulus(MAX_BITS);
+      automatic wide_t small_n = random_modulus(1024);
+      automatic wide_t p_value = random_modulus(MAX_BITS / 2);
+      automatic int classes = class_of(MAX_BITS / 2);
+      automatic wide_t bound = times_small(p_value, LANES * classes + 3);
 
+      lane_stall = trial ? 0 : 30;
+      ks_stall   = trial ? 0 : 30;
+      wr_stall   = trial ? 0 : 30;
+      run_case("fault in the reconstruction", MAX_BITS, n_value, mod_wide(
+               random_wide(MAX_BITS), n_value), 9);
+      run_case("after a fault", 1024, small_n, random_wide(1000), 0);
+      run_case("fault at the write request", MAX_BITS, n_value, mod_wide(
+               random_wide(MAX_BITS), n_value), 7);
+      run_prime("after a fault, key store", MAX_BITS, p_value, bound - 1, 0, 1'b1);
+      run_case("fault in mid-write", MAX_BITS, n_value, mod_wide(random_wide(MAX_BITS), n_value),
+               6);
+      run_exact("after a fault, exact", MAX_BITS, classes, bound - 1 - p_value, 0, 1'b0);
+      run_prime("fault in mid-store", MAX_BITS, p_value, bound - 1, 8, 1'b1);
+      run_case("after a fault", MAX_BITS, n_value, mod_wide(random_wide(MAX_BITS), n_value), 0);
+      run_exact("fault in mid-store, exact", MAX_BITS, classes, bound - 1 - p_value, 8, 1'b1);
+      run_exact("after a fault, exact", MAX_BITS, classes, bound - 1 - p_value, 0, 1'b1);
+    end
+    run_stream("back to back after the faults", CONTEXTS);
+  endtask
+
+  // every case of the normal run
+  task automatic run_all();
     for (int bits = 1024; bits <= MAX_BITS; bits += 512) begin
       automatic int classes = class_of(bits);
       automatic int k = LANES * classes + 1;
@@ -828,7 +925,17 @@ module tb_sjp_revconv;
       $display("exact reverse conversion into the key store, 2048-bit key, LANES=%0d: %0d cycles",
                LANES, measured_cycles);
     end
+  endtask
 
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    if ($test$plusargs("FAULT_INJECT")) run_faults();
+    else run_all();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
