@@ -32,7 +32,8 @@ module sjp_fwdconv_checker #(
     fc_rs_valid,
     fc_rs_ready,
     fc_rs_addr,
-    fc_rs_data
+    fc_rs_data,
+    state_unused
 );
 
   `include "sjp_params.vh"
@@ -66,6 +67,7 @@ module sjp_fwdconv_checker #(
   input logic fc_rs_ready;
   input logic [RS_W-1:0] fc_rs_addr;
   input logic [31:0] fc_rs_data;
+  input logic state_unused;
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fc_req_ready))
   else $error("both request ports granted");
@@ -174,6 +176,15 @@ module sjp_fwdconv_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) fc_rd_data_valid |-> fc_rd_data_ready)
   else $error("read data refused during the fill");
 
+  // The unused state encodings, which end the conversion with an error, are
+  // never reached in normal operation. A fault-injection run forces them, so
+  // it turns this off.
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
+
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) !state_unused)
+  else $error("forward converter in an unused state encoding");
+
 endmodule
 
 bind sjp_fwdconv sjp_fwdconv_checker #(
@@ -209,5 +220,6 @@ bind sjp_fwdconv sjp_fwdconv_checker #(
     .fc_rs_valid(fc_rs_valid),
     .fc_rs_ready(fc_rs_ready),
     .fc_rs_addr(fc_rs_addr),
-    .fc_rs_data(fc_rs_data)
+    .fc_rs_data(fc_rs_data),
+    .state_unused(fc_state > ST_DONE)
 );

@@ -150,10 +150,12 @@ module sjp_fwdconv #(
   // operand sources
   wire fc_filling_axi = (fc_state == ST_FILL) && !fc_src_ks;
   wire fc_filling_ks = (fc_state == ST_FILL) && fc_src_ks;
-  assign fc_rd_req_valid  = fc_filling_axi && !fc_rd_requested;
-  assign fc_rd_req_addr   = fc_src;
-  assign fc_rd_req_words  = {1'b0, fc_words};
-  assign fc_rd_data_ready = fc_filling_axi && fc_rd_requested;
+  assign fc_rd_req_valid = fc_filling_axi && !fc_rd_requested;
+  assign fc_rd_req_addr = fc_src;
+  assign fc_rd_req_words = {1'b0, fc_words};
+  // After a fault the flush takes the rest of a read burst already requested.
+  assign fc_rd_data_ready = fc_rd_requested && (fc_filling_axi ||
+      ((fc_state == ST_FLUSH) && (fc_fill_count != {1'b0, fc_words})));
   wire fc_beat = fc_rd_data_valid && fc_rd_data_ready;
 
   wire fc_ks_reading = fc_filling_ks || (fc_state == ST_COMPARE);
@@ -442,15 +444,27 @@ module sjp_fwdconv #(
         end
 
         ST_FLUSH: begin
+          if (fc_beat) fc_fill_count <= fc_fill_count + 1'b1;
           if (cv_flush != FLUSH_CYCLES) cv_flush <= cv_flush + 5'd1;
-          else if (!cv_any_busy && !fc_rs_valid) fc_state <= ST_DONE;
+          else if (!cv_any_busy && !fc_rs_valid && !fc_rd_data_ready && !fc_clear_pending)
+            fc_state <= ST_DONE;
         end
 
-        default: begin
+        ST_DONE: begin
           fc_done[fc_port] <= 1'b1;
           fc_below[fc_port] <= fc_less;
           fc_bus_error[fc_port] <= fc_error;
           fc_state <= ST_IDLE;
+        end
+
+        // An unused encoding can only come from a fault. We close the group,
+        // let the engines and any read burst finish in the flush, and report
+        // the conversion with an error.
+        default: begin
+          fc_error <= 1'b1;
+          cv_group_open <= 1'b0;
+          cv_flush <= 5'd0;
+          fc_state <= ST_FLUSH;
         end
       endcase
     end
