@@ -272,6 +272,7 @@ module tb_sjp_fwdconv;
   int seed = 1;
   bit request_now = 1'b0;
   int reset_after = -1;
+  int fault_mode = 0;
   int passed = 0;
   int failed = 0;
   longint measured_cycles;
@@ -297,6 +298,7 @@ module tb_sjp_fwdconv;
     int waited = 0;
     logic [63:0] snapshot[KS_DEPTH];
     int writes_before = ks_writes;
+    bit fault_point = 1'b0;
 
     do
       cmp_ks = $urandom_range(KS_DEPTH - words);
@@ -350,6 +352,26 @@ module tb_sjp_fwdconv;
           rst_n <= 1'b1;
           reset_seen  = 1'b1;
           reset_after = -1;
+        end else if (fault_mode != 0) begin
+          // An unused state for one cycle: in mid-fill over AXI, in the
+          // compare, in mid-group and in the flush. The state drops a key
+          // store read on offer, which the key store's grant allows but the
+          // checker does not, so the fault comes where none is offered.
+          do begin
+            @(negedge clk);
+            case (fault_mode)
+              1: fault_point = dut.fc_state == 3'd1 && dut.fc_fill_count >= words / 2;
+              2: fault_point = dut.fc_state == 3'd2 && dut.compare_done_count >= words / 2;
+              3:
+              fault_point = dut.fc_state == 3'd3 && dut.cv_group_open && dut.cv_word >= words / 2;
+              default: fault_point = dut.fc_state == 3'd4;
+            endcase
+            fault_point &= !fc_rd_data_valid && !fc_ks_req_valid;
+          end while (!fault_point);
+          force dut.fc_state = fault_mode[0] ? 3'd7 : 3'd6;
+          @(negedge clk);
+          release dut.fc_state;
+          forever @(posedge clk);
         end else begin
           forever @(posedge clk);
         end
@@ -377,7 +399,20 @@ module tb_sjp_fwdconv;
     got_error = fc_bus_error[port];
     @(posedge clk);
 
-    if (reason == "") begin
+    // A faulted conversion ends with its error once every read it started
+    // has been taken, and writes no lane word twice.
+    if (fault_mode != 0) begin
+      if (!got_error) reason = "no error after the fault";
+      if (!from_ks && (axi_requests != 1 || axi_next != words)) reason = "read burst not finished";
+      if (ks_writes - writes_before != ((from_ks && clear) ? words : 0))
+        reason = $sformatf("%0d key store writes", ks_writes - writes_before);
+      for (int address = 0; address < KS_DEPTH; address++)
+      if (key_store[address] !== snapshot[address])
+        reason = $sformatf("key store word %0d is %h", address, key_store[address]);
+      for (int lane = 0; lane < LANES; lane++)
+      for (int address = 0; address < WRAM_DEPTH; address++)
+      if (lane_writes[lane][address] > 1) reason = "lane word written twice";
+    end else if (reason == "") begin
       int expected_writes = 0;
       int seen_writes = 0;
       if (!from_ks && (axi_requests != 1 || axi_bad_requests != 0)) reason = "AXI request";
@@ -534,22 +569,27 @@ module tb_sjp_fwdconv;
     return value;
   endfunction
 
-  initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-    fc_req_src_ks = '0;
-    fc_req_src = '0;
-    fc_req_words = '0;
-    fc_req_class = '0;
-    fc_req_vec = '0;
-    fc_req_rs = '0;
-    fc_req_cmp = '0;
-    fc_req_cmp_addr = '0;
-    fc_req_clear = '0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (5) @(posedge clk);
+  // Faults in each phase, from AXI and from the key store with its clear,
+  // each followed by a conversion that must come out right.
+  task automatic run_faults();
+    for (int trial = 0; trial < 2; trial++) begin
+      for (int mode = 1; mode <= 4; mode++) begin
+        automatic int words = MAX_BITS / 64;
+        automatic operand_t value = random_operand(words);
+        automatic operand_t limit = random_operand(words);
+        automatic bit from_ks = trial[0] && mode != 1;
+        fault_mode = mode;
+        run_conversion($sformatf("fault %0d", mode), mode % 2, class_of(MAX_BITS), words, from_ks,
+                       1'b1, from_ks, value, limit, -1);
+        fault_mode = 0;
+        run_case("after a fault", 1 - mode % 2, 1024, mode[1], 1'b1, random_operand(16), limit, -1);
+      end
+    end
+    run_stream("back to back after the faults", 12);
+  endtask
 
+  // every case of the normal run
+  task automatic run_all();
     for (int bits = 1024; bits <= MAX_BITS; bits += 512) begin
       automatic int words = bits / 64;
       for (int trial = 0; trial < 3; trial++) begin
@@ -681,7 +721,26 @@ module tb_sjp_fwdconv;
       $display("forward conversion of a_q with clear, 2048-bit key, LANES=%0d: %0d cycles", LANES,
                measured_cycles);
     end
+  endtask
 
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    fc_req_src_ks = '0;
+    fc_req_src = '0;
+    fc_req_words = '0;
+    fc_req_class = '0;
+    fc_req_vec = '0;
+    fc_req_rs = '0;
+    fc_req_cmp = '0;
+    fc_req_cmp_addr = '0;
+    fc_req_clear = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    if ($test$plusargs("FAULT_INJECT")) run_faults();
+    else run_all();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
