@@ -17,6 +17,7 @@ module sjp_seq (
     svc_prg_desc,
     svc_prg_ready,
     svc_prg_done,
+    svc_prg_fail,
     svc_op_valid,
     svc_op,
     svc_op_ready,
@@ -66,6 +67,7 @@ module sjp_seq (
   input [PRG_W-1:0] svc_prg_desc;
   output svc_prg_ready;
   output svc_prg_done;
+  output svc_prg_fail;
   input svc_op_valid;
   input [LOP_W-1:0] svc_op;
   output svc_op_ready;
@@ -177,6 +179,7 @@ module sjp_seq (
   assign job_prg_fail  = prg_fail[JOB_SLOTS-1:0];
   assign svc_prg_ready = prg_ready[SERVICE_SLOT];
   assign svc_prg_done  = prg_done[SERVICE_SLOT];
+  assign svc_prg_fail  = prg_fail[SERVICE_SLOT];
 
   // redundant channel
   sjp_seq_redundant #(

@@ -158,6 +158,7 @@ module sjp_top #(
   wire [           PRG_W-1:0] ks_svc_prg_desc;
   wire                        seq_svc_prg_ready;
   wire                        seq_svc_prg_done;
+  wire                        seq_svc_prg_fail;
   wire                        ks_svc_op_valid;
   wire [           LOP_W-1:0] ks_svc_op;
   wire                        seq_svc_op_ready;
@@ -486,6 +487,7 @@ module sjp_top #(
       .svc_prg_desc    (ks_svc_prg_desc),
       .svc_prg_ready   (seq_svc_prg_ready),
       .svc_prg_done    (seq_svc_prg_done),
+      .svc_prg_fail    (seq_svc_prg_fail),
       .svc_op_valid    (ks_svc_op_valid),
       .svc_op          (ks_svc_op),
       .svc_op_ready    (seq_svc_op_ready),
@@ -652,6 +654,7 @@ module sjp_top #(
       .svc_prg_desc    (ks_svc_prg_desc),
       .svc_prg_ready   (seq_svc_prg_ready),
       .svc_prg_done    (seq_svc_prg_done),
+      .svc_prg_fail    (seq_svc_prg_fail),
       .svc_op_valid    (ks_svc_op_valid),
       .svc_op          (ks_svc_op),
       .svc_op_ready    (seq_svc_op_ready),
