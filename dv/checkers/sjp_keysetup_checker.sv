@@ -90,7 +90,9 @@ module sjp_keysetup_checker #(
     input logic wipe_done,
     input logic fence_owner_valid,
     input logic fence_owner_ready,
-    input logic fermat_fault
+    input logic fermat_fault,
+    input logic fermat_fault_early,
+    input logic service_program_failed
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -100,6 +102,11 @@ module sjp_keysetup_checker #(
 
   localparam [1:0] OWNER_LOAD = 2'd1;
   localparam [1:0] OWNER_ZERO = 2'd2;
+
+  // A fault-injection test forces unused encodings, so it switches off the
+  // assertions that say normal operation never reaches them.
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
 
   wire [LOP_W-1:0] op = svc_op[LOP_W-1:0];
   wire load_accept = load_valid && load_ready;
@@ -352,7 +359,7 @@ module sjp_keysetup_checker #(
       slot_scrub[JOB_SLOTS-1:0] == (job_hold_request[JOB_SLOTS-1:0] & job_hold_grant[JOB_SLOTS-1:0]));
   a_scrub_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ready && !$past(!rst_n) |-> slot_scrub[JOB_SLOTS-1:0] == '1);
+      !ready && !$past(!rst_n) |-> slot_scrub[SLOTS-1:0] == '1);
   // the sequencer takes no raw op while the service slot runs a program
   a_wipe_quiet_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wipe_accept |-> !load_prg_pending);
@@ -389,7 +396,15 @@ module sjp_keysetup_checker #(
   // The unused state encoding of either Fermat engine, which ends its run with
   // a fault, is never reached in normal operation.
   a_fermat_state_named :
-  assert property (@(posedge clk) disable iff (!rst_n) !fermat_fault);
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) !fermat_fault);
+  // A faulted Fermat run reports only once its op on offer is taken and its
+  // fence is back.
+  a_fermat_fault_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) !fermat_fault_early);
+  // Key setup runs no VERIFY on the service slot, so a failed program there
+  // comes only from an unused step encoding of the slot.
+  a_service_program_passed :
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) !service_program_failed);
 
   // cover points
   c_wipe_beside_load :
@@ -503,5 +518,11 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .fence_owner_valid(fence_owner_valid),
     .fence_owner_ready(fence_owner_ready),
     .fermat_fault(load_engine.ops.fermat.state == 2'd3 || load_engine.ops.fermat.fm_fault ||
-                  table_engine.fermat.state == 2'd3 || table_engine.fermat.fm_fault)
+                  table_engine.fermat.state == 2'd3 || table_engine.fermat.fm_fault),
+    .fermat_fault_early(
+        (load_engine.ops.fermat.fm_fault &&
+         (load_engine.ops.fermat.fence_open || load_engine.ops.fermat.offer_open)) ||
+        (table_engine.fermat.fm_fault &&
+         (table_engine.fermat.fence_open || table_engine.fermat.offer_open))),
+    .service_program_failed(svc_prg_done && svc_prg_fail)
 );

@@ -75,6 +75,11 @@ module sjp_seq_checker (
 
   localparam SERVICE = SERVICE_SLOT;
 
+  // A fault-injection test forces a slot into an unused step encoding, after
+  // which the slot reports a failed program whether or not one was running.
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
+
   wire [SLOTS-1:0] prg_valid = {svc_prg_valid, job_prg_valid};
   wire [SLOTS-1:0] prg_ready = {svc_prg_ready, job_prg_ready};
   wire [SLOTS-1:0] prg_done = {svc_prg_done, job_prg_done};
@@ -161,7 +166,8 @@ module sjp_seq_checker (
         else if (prg_done[slot_g]) outstanding <= 1'b0;
       end
 
-      assert property (@(posedge clk) disable iff (!rst_n) prg_done[slot_g] |-> outstanding)
+      assert property (@(posedge clk) disable iff (!rst_n || fault_inject)
+                       prg_done[slot_g] |-> outstanding)
       else $error("slot %0d done without a program", slot_g);
 
       assert property (@(posedge clk) disable iff (!rst_n) accept[slot_g] |-> !outstanding)
@@ -421,6 +427,10 @@ module sjp_seq_slot_checker (
   input logic state_named;
   input logic fault;
 
+  // switched off by a fault-injection test, which reaches the unused encodings
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
+
   // short-fence count
   assert property (@(posedge clk) disable iff (!rst_n) fence_returned |-> fences != '0)
   else $error("slot %0d short-fence count underflows", slot_id);
@@ -459,12 +469,13 @@ module sjp_seq_slot_checker (
   ))
   else $error("slot %0d VERIFY done before its long fence returned", slot_id);
 
-  assert property (@(posedge clk) disable iff (!rst_n) prg_fail |-> prg_done && verify)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject)
+                   prg_fail |-> prg_done && verify)
   else $error("slot %0d fail bit outside the done pulse of a VERIFY", slot_id);
 
   // The unused step encodings, which end the program as failed, are never
   // reached in normal operation.
-  assert property (@(posedge clk) disable iff (!rst_n) state_named && !fault)
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) state_named && !fault)
   else $error("slot %0d in an unused step encoding", slot_id);
 
 endmodule

@@ -36,6 +36,7 @@ module sjp_keysetup (
     svc_prg_desc,
     svc_prg_ready,
     svc_prg_done,
+    svc_prg_fail,
     svc_op_valid,
     svc_op,
     svc_op_ready,
@@ -122,6 +123,7 @@ module sjp_keysetup (
   output [PRG_W-1:0] svc_prg_desc;
   input svc_prg_ready;
   input svc_prg_done;
+  input svc_prg_fail;
   output svc_op_valid;
   output reg [LOP_W-1:0] svc_op;
   input svc_op_ready;
@@ -214,6 +216,7 @@ module sjp_keysetup (
 
   reg [2:0] state;
   reg [1:0] owner;
+  reg service_failed;
   reg [BANK_W-1:0] bank;
   reg [31:0] load_address;
   reg load_aborted;
@@ -339,7 +342,7 @@ module sjp_keysetup (
       .ld_start(load_start),
       .ld_bank(bank),
       .ld_addr(load_address),
-      .ld_abort(load_abort),
+      .ld_abort(load_abort || service_failed),
       .ld_busy(ld_busy),
       .ld_finish(ld_finish),
       .ld_status(ld_status),
@@ -655,11 +658,12 @@ module sjp_keysetup (
 
   // The service slot is idle while its own load is wiped, so the m_r words
   // of the load's last products are cleared then. A job slot is cleared while
-  // the lane arbiter holds it empty for a job's wipe, and every job slot
-  // before READY, because its script words keep their values through reset.
+  // the lane arbiter holds it empty for a job's wipe. Every slot is cleared
+  // before READY, because script words keep their values through a reset,
+  // even one in the middle of a load.
   assign job_hold_request = job_hold[JOB_SLOTS-1:0];
   assign slot_scrub = {
-    setup_busy && (setup_kind == WIPE_LOAD),
+    (setup_busy && (setup_kind == WIPE_LOAD)) || (state == ST_INIT),
     job_scrub[JOB_SLOTS-1:0] | {JOB_SLOTS{state == ST_INIT}}
   };
 
@@ -735,12 +739,34 @@ module sjp_keysetup (
           (engine_fence ? 2'd1 : 2'd0);
   end
 
+  // The service port's owner follows the request state, which names all its
+  // encodings, so no upset of a separate owner register can leave the port
+  // to nobody.
+  always @(*) begin
+    case (state)
+      ST_LOAD, ST_LOAD_WIPE: owner = OWNER_LOAD;
+      ST_LOAD_CLEAR, ST_LOAD_ZERO, ST_ZERO: owner = OWNER_ZERO;
+      default: owner = OWNER_TABLE;
+    endcase
+  end
+
+  // A failed program of the service slot comes only from a fault of the slot.
+  // The request it meets ends with an error, and the flag is cleared as the
+  // next request is taken.
+  wire service_fault = service_failed || (svc_prg_done && svc_prg_fail);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) service_failed <= 1'b0;
+    else if (state == ST_ZERO && zero_finished) service_failed <= 1'b0;
+    else if (svc_prg_done && svc_prg_fail) service_failed <= 1'b1;
+    else if (zero_accept || load_accept) service_failed <= 1'b0;
+  end
+
   // request handling
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_RESET;
-      owner <= OWNER_TABLE;
       bank <= {BANK_W{1'b0}};
       load_address <= 32'd0;
       load_aborted <= 1'b0;
@@ -770,13 +796,12 @@ module sjp_keysetup (
       case (state)
         ST_RESET: begin
           state <= ST_INIT;
-          owner <= OWNER_TABLE;
           table_start <= 1'b1;
           zero_start <= 1'b1;
           zero_with_cram <= 1'b0;
         end
         ST_INIT: begin
-          if (table_finished && !zero_busy && !zero_start && wipe_table_done) begin
+          if (table_finished && !zero_busy && !zero_start && wipe_table_done && !service_fault) begin
             ready <= 1'b1;
             state <= ST_IDLE;
           end
@@ -785,13 +810,11 @@ module sjp_keysetup (
         ST_IDLE: begin
           if (zero_accept) begin
             state <= ST_ZERO;
-            owner <= OWNER_ZERO;
             zero_target <= zero_bank;
             zero_with_cram <= 1'b1;
             zero_start <= 1'b1;
           end else if (load_accept) begin
             state <= ST_LOAD_CLEAR;
-            owner <= OWNER_ZERO;
             bank <= load_bank;
             load_address <= load_addr;
             load_aborted <= 1'b0;
@@ -809,9 +832,12 @@ module sjp_keysetup (
               state <= ST_IDLE;
               load_status <= ST_ABORTED;
               load_done <= 1'b1;
+            end else if (service_fault) begin
+              state <= ST_IDLE;
+              load_status <= ST_KEY_INVALID;
+              load_done <= 1'b1;
             end else begin
               state <= ST_LOAD;
-              owner <= OWNER_LOAD;
               load_start <= 1'b1;
             end
           end
@@ -821,11 +847,10 @@ module sjp_keysetup (
         // setup vectors are wiped before the load reports, whatever its status.
         ST_LOAD: begin
           if (ld_finish) begin
-            load_status <= ld_status;
+            load_status <= service_fault ? ST_KEY_INVALID : ld_status;
             zero_landed <= 1'b0;
-            if (ld_status != ST_OK) begin
+            if (ld_status != ST_OK || service_fault) begin
               state <= ST_LOAD_ZERO;
-              owner <= OWNER_ZERO;
               zero_target <= bank;
               zero_with_cram <= 1'b1;
               zero_pending <= 1'b1;
@@ -838,7 +863,12 @@ module sjp_keysetup (
           if (load_aborted || load_abort) begin
             load_status <= ST_ABORTED;
             state <= ST_LOAD_ZERO;
-            owner <= OWNER_ZERO;
+            zero_target <= bank;
+            zero_with_cram <= 1'b1;
+            zero_pending <= 1'b1;
+          end else if (service_fault) begin
+            load_status <= ST_KEY_INVALID;
+            state <= ST_LOAD_ZERO;
             zero_target <= bank;
             zero_with_cram <= 1'b1;
             zero_pending <= 1'b1;
@@ -859,11 +889,16 @@ module sjp_keysetup (
             state <= ST_IDLE;
             load_done <= 1'b1;
             if (load_aborted || load_abort) load_status <= ST_ABORTED;
+            else if (service_fault) load_status <= ST_KEY_INVALID;
           end
         end
 
+        // A fault of the service slot during the clear stalls its writes but
+        // loses none, and we run the clear once more to be sure of the bank.
         ST_ZERO: begin
-          if (zero_finished) begin
+          if (zero_finished && service_fault) begin
+            zero_start <= 1'b1;
+          end else if (zero_finished) begin
             state <= ST_IDLE;
             zero_done <= 1'b1;
           end

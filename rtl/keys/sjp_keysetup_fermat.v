@@ -69,6 +69,7 @@ module sjp_keysetup_fermat #(
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_ISSUE = 2'd1;
   localparam [1:0] ST_WAIT = 2'd2;
+  localparam [1:0] ST_FAULT = 2'd3;
 
   localparam [1:0] PH_FIRST = 2'd0;
   localparam [1:0] PH_SQUARE = 2'd1;
@@ -78,6 +79,8 @@ module sjp_keysetup_fermat #(
   reg  [1:0] phase;
   reg  [4:0] bit_index;
   reg        aborted;
+  reg        fence_open;
+  reg        offer_open;
 
   wire       last_row = (fm_row == fm_rows - 4'd1);
   wire       last_group = (fm_group == fm_groups - 5'd1);
@@ -85,7 +88,20 @@ module sjp_keysetup_fermat #(
   wire       accept = fm_op_valid && fm_op_ready;
 
   assign fm_busy = (state != ST_IDLE);
-  assign fm_op_valid = (state == ST_ISSUE);
+  assign fm_op_valid = (state == ST_ISSUE) || (state == ST_FAULT && offer_open);
+
+  // An op offered stays offered until it is taken, and a fenced op is
+  // followed by its fence, whatever the state.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_open <= 1'b0;
+      offer_open <= 1'b0;
+    end else begin
+      offer_open <= fm_op_valid && !fm_op_ready;
+      if (accept && fm_op[LOP_FENCE]) fence_open <= 1'b1;
+      else if (fm_fence) fence_open <= 1'b0;
+    end
+  end
 
   // sequencing
   always @(posedge clk or negedge rst_n) begin
@@ -160,12 +176,15 @@ module sjp_keysetup_fermat #(
             aborted <= 1'b1;
           end
         end
-        // An unused encoding can only come from a fault. We end the run with
-        // done and a fault, so the client does not wait forever.
+        // The fourth encoding can only come from a fault. We end the run with
+        // done and a fault, so the client does not wait forever, but only
+        // once the op on offer is taken and the fence in flight is back.
         default: begin
-          state <= ST_IDLE;
-          fm_done <= 1'b1;
-          fm_fault <= 1'b1;
+          if (!offer_open && (!fence_open || fm_fence)) begin
+            state <= ST_IDLE;
+            fm_done <= 1'b1;
+            fm_fault <= 1'b1;
+          end
         end
       endcase
     end

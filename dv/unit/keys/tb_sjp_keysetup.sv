@@ -69,6 +69,7 @@ module tb_sjp_keysetup;
   wire [PRG_W-1:0] svc_prg_desc;
   wire svc_prg_ready;
   wire svc_prg_done;
+  wire svc_prg_fail;
   wire svc_op_valid;
   wire [LOP_W-1:0] svc_op;
   wire svc_op_ready;
@@ -181,6 +182,7 @@ module tb_sjp_keysetup;
       .svc_prg_desc(svc_prg_desc),
       .svc_prg_ready(svc_prg_ready),
       .svc_prg_done(svc_prg_done),
+      .svc_prg_fail(svc_prg_fail),
       .svc_op_valid(svc_op_valid),
       .svc_op(svc_op),
       .svc_op_ready(svc_op_ready),
@@ -262,6 +264,7 @@ module tb_sjp_keysetup;
       .svc_prg_desc(svc_prg_desc),
       .svc_prg_ready(svc_prg_ready),
       .svc_prg_done(svc_prg_done),
+      .svc_prg_fail(svc_prg_fail),
       .svc_op_valid(svc_op_valid),
       .svc_op(svc_op),
       .svc_op_ready(svc_op_ready),
@@ -1090,10 +1093,10 @@ module tb_sjp_keysetup;
     check(bad == 0, $sformatf("%s: %0d scratch words not zero", what, bad));
   endtask
 
-  // temporaries of the job slots and the m_r words of their scripts
-  wire [JOB_SLOTS-1:0] job_script_zero;
-  for (genvar slot_g = 0; slot_g < JOB_SLOTS; slot_g++) begin : g_script
-    assign job_script_zero[slot_g] = dut_seq.u_redundant.g_slot[slot_g].rc_x == 0 &&
+  // temporaries of the job slots and the m_r words of every slot's script
+  wire [SLOTS-1:0] script_zero;
+  for (genvar slot_g = 0; slot_g < SLOTS; slot_g++) begin : g_script
+    assign script_zero[slot_g] = dut_seq.u_redundant.g_slot[slot_g].rc_x == 0 &&
         dut_seq.u_redundant.g_slot[slot_g].rc_y == 0 &&
         dut_seq.u_redundant.g_slot[slot_g].rc_x2 == 0 &&
         dut_seq.u_redundant.g_slot[slot_g].rc_y2 == 0 &&
@@ -1119,7 +1122,7 @@ module tb_sjp_keysetup;
   task automatic check_job_slots_wiped(string what);
     check_wram_zero({what, ", job slot temporaries"}, JobSlotFirst, JobSlotLast);
     for (int s = 0; s < JOB_SLOTS; s++)
-      check(job_script_zero[s], $sformatf("%s: m_r words of job slot %0d not cleared", what, s));
+      check(script_zero[s], $sformatf("%s: m_r words of job slot %0d not cleared", what, s));
   endtask
 
   // Products fill a context's vectors, then the wipe clears them, first
@@ -1766,6 +1769,188 @@ module tb_sjp_keysetup;
   endtask
 
   // ------------------------------------------------------------------
+  // Fault injection. At the first falling edge where its moment has come,
+  // the armed fault puts a state register into its unused encoding, where it
+  // stays until the logic assigns it again, as after an upset: either Fermat
+  // engine, or the service slot of the sequencer, which then ends its program
+  // (or none, when it was idle) as failed.
+  localparam int FaultLoadWait = 1;
+  localparam int FaultLoadIssue = 2;
+  localparam int FaultTableWait = 3;
+  localparam int FaultProgram = 4;
+  localparam int FaultSlotLoad = 5;
+  localparam int FaultSlotClear = 6;
+  localparam int FaultSlotWipe = 7;
+  localparam int FaultSlotZero = 8;
+  localparam int FaultSlotTable = 9;
+
+  localparam bit [4:0] ServiceUnused = 5'd27;
+
+  int fault_armed = 0;
+  bit fault_forced = 1'b0;
+  int fermat_faults = 0;
+  int zero_runs = 0;
+
+  always @(posedge clk) begin
+    if (dut.load_engine.ops.fermat.fm_fault || dut.table_engine.fermat.fm_fault)
+      fermat_faults <= fermat_faults + 1;
+    if (dut.zero_start) zero_runs <= zero_runs + 1;
+  end
+
+  wire service_quiet = !dut_seq.slot_busy[SERVICE_SLOT] && !dut.load_engine.prg_pending;
+
+  function automatic bit fault_due(int kind);
+    case (kind)
+      FaultLoadWait: return dut.load_engine.ops.fermat.state == 2'd2;
+      FaultLoadIssue:
+      return dut.load_engine.ops.fermat.state == 2'd1 && dut.load_engine.ops.fermat.fm_chain != 0;
+      FaultTableWait: return dut.table_engine.fermat.state == 2'd2;
+      FaultProgram:
+      return dut_seq.g_slot[SERVICE_SLOT].u_slot.seq_state == 5'd7 && dut.state == 3'd3;
+      FaultSlotLoad: return service_quiet && dut.load_engine.ops.fermat.state == 2'd2;
+      FaultSlotClear: return service_quiet && dut.state == 3'd6 && dut.zero_cram_busy;
+      FaultSlotWipe: return service_quiet && dut.state == 3'd7;
+      FaultSlotZero: return service_quiet && dut.state == 3'd5 && dut.zero_cram_busy;
+      FaultSlotTable: return service_quiet && dut.table_engine.fermat.state == 2'd2;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  initial begin : fault_injector
+    forever begin
+      @(negedge clk);
+      if (fault_armed != 0 && !fault_forced && fault_due(fault_armed)) begin
+        fault_forced = 1'b1;
+        case (fault_armed)
+          FaultLoadWait, FaultLoadIssue: force dut.load_engine.ops.fermat.state = 2'd3;
+          FaultTableWait: force dut.table_engine.fermat.state = 2'd3;
+          default: force dut_seq.g_slot[SERVICE_SLOT].u_slot.seq_state = ServiceUnused;
+        endcase
+        #1;
+        case (fault_armed)
+          FaultLoadWait, FaultLoadIssue: release dut.load_engine.ops.fermat.state;
+          FaultTableWait: release dut.table_engine.fermat.state;
+          default: release dut_seq.g_slot[SERVICE_SLOT].u_slot.seq_state;
+        endcase
+      end
+    end
+  end
+
+  task automatic check_scripts_zero(string what);
+    for (int s = 0; s < SLOTS; s++)
+      check(script_zero[s], $sformatf("%s: m_r words of slot %0d not zero", what, s));
+  endtask
+
+  task automatic reset_block(output longint reset_end);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    reset_end = cycle;
+  endtask
+
+  task automatic wait_ready(longint reset_end);
+    while (!ready) begin
+      @(negedge clk);
+      if (cycle - reset_end > TableLimit)
+        $fatal(1, "table build not done after %0d cycles", cycle - reset_end);
+    end
+  endtask
+
+  task automatic arm_fault(int kind);
+    fault_armed  = kind;
+    fault_forced = 1'b0;
+  endtask
+
+  // a public load with the armed fault ends KEY_INVALID with its bank zeroized
+  task automatic run_faulted_load(int kind, int bank, string what);
+    bit [2:0] status;
+    int cycles;
+    int faults_before = fermat_faults;
+    arm_fault(kind);
+    run_load(bank, BLOB_GOOD, status, cycles);
+    fault_armed = 0;
+    $display("KEY_LOAD with a fault %s: status %0d, %0d cycles", what, status, cycles);
+    check(fault_forced, {what, ": fault not forced"});
+    check(status == ST_KEY_INVALID, $sformatf("%s: status %0d", what, status));
+    check_bank_zero(bank, what);
+    if (kind == FaultLoadWait || kind == FaultLoadIssue)
+      check(fermat_faults == faults_before + 1, {what, ": the Fermat engine reported no fault"});
+  endtask
+
+  task automatic fault_tests();
+    bit [2:0] status;
+    int cycles;
+    int runs_before;
+    int faults_before;
+    longint reset_end;
+
+    key_n  = random_key_n();
+    key_r2 = r2_of(key_n);
+    write_blob(BLOB_GOOD, public_header(KEY_BITS, 0, 17), 64'h10001, key_n, key_r2);
+
+    // loads
+    run_faulted_load(FaultLoadWait, 1, "in a Fermat wait of a load");
+    run_faulted_load(FaultLoadIssue, 1, "in a Fermat issue of a load");
+    run_faulted_load(FaultProgram, 1, "on a program of a load");
+    run_faulted_load(FaultSlotLoad, 1, "of the service slot in a load");
+    run_faulted_load(FaultSlotClear, 1, "of the service slot in the clear before a load");
+    run_faulted_load(FaultSlotWipe, 1, "of the service slot in the wipe after a load");
+    run_load(1, BLOB_GOOD, status, cycles);
+    check(status == ST_OK, $sformatf("load after the faults: status %0d", status));
+    check_bank_constants(1, key_n, key_r2);
+
+    // A zeroize that meets a fault of the service slot runs once more.
+    runs_before = zero_runs;
+    arm_fault(FaultSlotZero);
+    run_zero(1);
+    fault_armed = 0;
+    check(fault_forced, "zeroize: fault not forced");
+    check(zero_runs == runs_before + 2, $sformatf(
+          "zeroize with a fault: %0d runs", zero_runs - runs_before));
+    check_bank_zero(1, "zeroize with a fault");
+    run_zero(1);
+    check(zero_runs == runs_before + 3, "zeroize after the fault ran more than once");
+
+    // A fault in the table build leaves READY at 0 until the next reset.
+    faults_before = fermat_faults;
+    reset_block(reset_end);
+    arm_fault(FaultTableWait);
+    while (fermat_faults == faults_before || dut.table_engine.state != 0) begin
+      @(negedge clk);
+      if (cycle - reset_end > TableLimit) $fatal(1, "faulted table build did not end");
+    end
+    fault_armed = 0;
+    repeat (2000) @(negedge clk);
+    check(!ready && !dut.table_finished, "READY after a Fermat fault in the table build");
+
+    reset_block(reset_end);
+    arm_fault(FaultSlotTable);
+    while (!dut.table_finished || !dut.wipe_table_done || dut.zero_busy) begin
+      @(negedge clk);
+      if (cycle - reset_end > TableLimit)
+        $fatal(1, "table build not done after %0d cycles", cycle - reset_end);
+    end
+    fault_armed = 0;
+    repeat (100) @(negedge clk);
+    check(fault_forced, "table build: fault not forced");
+    check(!ready, "READY after a failed program of the service slot in the table build");
+
+    // a clean table build and load after the faults
+    reset_block(reset_end);
+    wait_ready(reset_end);
+    $display("table build after the faults: %0d cycles", cycle - reset_end);
+    check_tables();
+    check_scripts_zero("after the faults");
+    run_load(2, BLOB_GOOD, status, cycles);
+    check(status == ST_OK, $sformatf("load after the table faults: status %0d", status));
+    check_bank_constants(2, key_n, key_r2);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  endtask
+
+  // ------------------------------------------------------------------
   initial begin
     bit [2:0] status;
     int cycles;
@@ -1791,6 +1976,8 @@ module tb_sjp_keysetup;
     check_tables();
     check(conversions == 0, "no conversion before ready");
     check_wram_zero("after reset", 0, WRAM_DEPTH - 1, 0, RS_BANK_BASE - 1);
+    check_scripts_zero("after reset");
+    if ($test$plusargs("FAULT_INJECT")) fault_tests();
     if ($test$plusargs("private")) private_tests();
 
     // a good public key
