@@ -92,7 +92,9 @@ module sjp_keysetup_checker #(
     input logic fence_owner_ready,
     input logic fermat_fault,
     input logic fermat_fault_early,
-    input logic service_program_failed
+    input logic service_program_failed,
+    input logic wipe_state_unused,
+    input logic fetch_kind_unused
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -405,6 +407,13 @@ module sjp_keysetup_checker #(
   // comes only from an unused step encoding of the slot.
   a_service_program_passed :
   assert property (@(posedge clk) disable iff (!rst_n || fault_inject) !service_program_failed);
+  // The unused state of either wipe, which runs its request again, and the
+  // unused kind of the blob fetch, which ends the load as invalid, are never
+  // reached in normal operation.
+  a_wipe_state_named :
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) !wipe_state_unused);
+  a_fetch_kind_named :
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) !fetch_kind_unused);
 
   // cover points
   c_wipe_beside_load :
@@ -524,5 +533,7 @@ bind sjp_keysetup sjp_keysetup_checker #(
          (load_engine.ops.fermat.fence_open || load_engine.ops.fermat.offer_open)) ||
         (table_engine.fermat.fm_fault &&
          (table_engine.fermat.fence_open || table_engine.fermat.offer_open))),
-    .service_program_failed(svc_prg_done && svc_prg_fail)
+    .service_program_failed(svc_prg_done && svc_prg_fail),
+    .wipe_state_unused(setup_wipe.state == 3'd7 || job_wipe.state == 3'd7),
+    .fetch_kind_unused(load_engine.fetch.kind == 2'd3)
 );

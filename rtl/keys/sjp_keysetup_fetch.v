@@ -15,6 +15,7 @@ module sjp_keysetup_fetch (
     ft_done,
     ft_quiet,
     ft_bus_error,
+    ft_fault,
     ft_size_bits,
     ft_ebits,
     ft_e,
@@ -56,6 +57,7 @@ module sjp_keysetup_fetch (
   localparam [1:0] FETCH_HEADER = 2'd0;
   localparam [1:0] FETCH_BODY = 2'd1;
   localparam [1:0] FETCH_PRIVATE = 2'd2;
+  localparam [1:0] FETCH_UNUSED = 2'd3;
 
   input clk;
   input rst_n;
@@ -69,6 +71,7 @@ module sjp_keysetup_fetch (
   output reg ft_done;
   output ft_quiet;
   output reg ft_bus_error;
+  output reg ft_fault;
   output reg [15:0] ft_size_bits;
   output reg [7:0] ft_ebits;
   output reg [63:0] ft_e;
@@ -245,6 +248,7 @@ module sjp_keysetup_fetch (
       hold_addr <= {KS_ADDR_W{1'b0}};
       hold_data <= 64'd0;
       ft_bus_error <= 1'b0;
+      ft_fault <= 1'b0;
       ft_size_bits <= 16'd0;
       key_type <= 8'd0;
       ft_ebits <= 8'd0;
@@ -265,6 +269,7 @@ module sjp_keysetup_fetch (
       if (ft_start) begin
         beat <= {BEAT_W{1'b0}};
         ft_bus_error <= 1'b0;
+        ft_fault <= 1'b0;
         if (ft_kind == FETCH_BODY) begin
           ft_n_odd <= 1'b0;
           ft_n_above_one <= 1'b0;
@@ -311,6 +316,13 @@ module sjp_keysetup_fetch (
               end else begin
                 hold_addr <= ft_ks_base + KS_R2[KS_ADDR_W-1:0] + beat_offset - key_words_offset;
               end
+            end
+
+            // The fourth kind can only come from a fault. We write the beat
+            // nowhere and report the fault, so the load ends as invalid.
+            FETCH_UNUSED: begin
+              hold_valid <= 1'b0;
+              ft_fault   <= 1'b1;
             end
 
             // p and q are odd with the top bit S/2 - 1 set, which is bit 63 of their last word

@@ -192,6 +192,7 @@ module sjp_keysetup_load (
   wire fetch_done;
   wire fetch_quiet;
   wire bus_failed;
+  wire fetch_fault;
   /* verilator lint_off UNUSEDSIGNAL */
   // a header that passes has a whole number of words and e of at most 64 bits
   wire [15:0] size_bits;
@@ -224,6 +225,7 @@ module sjp_keysetup_load (
       .ft_done(fetch_done),
       .ft_quiet(fetch_quiet),
       .ft_bus_error(bus_failed),
+      .ft_fault(fetch_fault),
       .ft_size_bits(size_bits),
       .ft_ebits(header_ebits),
       .ft_e(ld_e),
@@ -494,7 +496,7 @@ module sjp_keysetup_load (
             if (bus_failed) begin
               ld_status <= ST_BUS_ERROR;
               state <= ST_DRAIN;
-            end else if (!header_ok) begin
+            end else if (!header_ok || fetch_fault) begin
               ld_status <= ST_KEY_INVALID;
               state <= ST_DRAIN;
             end else begin
@@ -509,7 +511,7 @@ module sjp_keysetup_load (
             if (bus_failed) begin
               ld_status <= ST_BUS_ERROR;
               state <= ST_DRAIN;
-            end else if (!n_odd || !n_above_one) begin
+            end else if (!n_odd || !n_above_one || fetch_fault) begin
               ld_status <= ST_KEY_INVALID;
               state <= ST_DRAIN;
             end else begin
@@ -525,7 +527,7 @@ module sjp_keysetup_load (
             if (bus_failed) begin
               ld_status <= ST_BUS_ERROR;
               state <= ST_DRAIN;
-            end else if (!primes_ok) begin
+            end else if (!primes_ok || fetch_fault) begin
               ld_status <= ST_KEY_INVALID;
               state <= ST_DRAIN;
             end else begin

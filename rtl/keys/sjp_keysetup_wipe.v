@@ -124,15 +124,16 @@ module sjp_keysetup_wipe (
   assign wp_ks_valid = ks_busy;
   assign wp_ks_addr = ks_address;
 
-  // zero write, or the closing fence
+  // Zero write, or the closing fence. Any other state shows a no-op, so that
+  // an offer dropped by a fault can only ever pass a no-op.
   always @(*) begin
     wp_op = {LOP_W{1'b0}};
     wp_op[LOP_SLOT+:2] = SERVICE_SLOT[1:0];
     wp_op[LOP_ALL_LANES] = 1'b1;
+    wp_op[LOP_KIND+:2] = LOP_KIND_NOP;
     if (state == ST_FENCE_OP) begin
-      wp_op[LOP_KIND+:2] = LOP_KIND_NOP;
-      wp_op[LOP_FENCE]   = 1'b1;
-    end else begin
+      wp_op[LOP_FENCE] = 1'b1;
+    end else if (state == ST_RANGE || state == ST_SLOT) begin
       wp_op[LOP_KIND+:2] = LOP_KIND_MAC;
       wp_op[LOP_CLEAR] = 1'b1;
       wp_op[LOP_LAST] = 1'b1;
@@ -220,7 +221,17 @@ module sjp_keysetup_wipe (
           end
         end
 
-        default: state <= ST_IDLE;
+        // The eighth encoding can only come from a fault. We drop the slot
+        // hold and run the whole request again, so done still means every
+        // word of it is zero. A fence still in flight returns before the
+        // closing one and is not taken for it.
+        default: begin
+          state <= ST_RANGE;
+          wram_address <= wp_wram_first;
+          wram_last <= wp_wram_last;
+          slots_left <= wp_slots;
+          slot_hold <= {SLOTS{1'b0}};
+        end
       endcase
     end
   end

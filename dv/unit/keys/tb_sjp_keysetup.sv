@@ -1783,6 +1783,9 @@ module tb_sjp_keysetup;
   localparam int FaultSlotWipe = 7;
   localparam int FaultSlotZero = 8;
   localparam int FaultSlotTable = 9;
+  localparam int FaultFetch = 10;
+  localparam int FaultWipeSetup = 11;
+  localparam int FaultWipeJob = 12;
 
   localparam bit [4:0] ServiceUnused = 5'd27;
 
@@ -1812,6 +1815,11 @@ module tb_sjp_keysetup;
       FaultSlotWipe: return service_quiet && dut.state == 3'd7;
       FaultSlotZero: return service_quiet && dut.state == 3'd5 && dut.zero_cram_busy;
       FaultSlotTable: return service_quiet && dut.table_engine.fermat.state == 2'd2;
+      FaultFetch:
+      return dut.load_engine.fetch.active && dut.load_engine.fetch.kind == 2'd1 &&
+          dut.load_engine.fetch.beat == 4;
+      FaultWipeSetup: return dut.setup_wipe.state == 3'd6;
+      FaultWipeJob: return dut.job_wipe.state == 3'd3;
       default: return 1'b0;
     endcase
   endfunction
@@ -1824,12 +1832,18 @@ module tb_sjp_keysetup;
         case (fault_armed)
           FaultLoadWait, FaultLoadIssue: force dut.load_engine.ops.fermat.state = 2'd3;
           FaultTableWait: force dut.table_engine.fermat.state = 2'd3;
+          FaultFetch: force dut.load_engine.fetch.kind = 2'd3;
+          FaultWipeSetup: force dut.setup_wipe.state = 3'd7;
+          FaultWipeJob: force dut.job_wipe.state = 3'd7;
           default: force dut_seq.g_slot[SERVICE_SLOT].u_slot.seq_state = ServiceUnused;
         endcase
         #1;
         case (fault_armed)
           FaultLoadWait, FaultLoadIssue: release dut.load_engine.ops.fermat.state;
           FaultTableWait: release dut.table_engine.fermat.state;
+          FaultFetch: release dut.load_engine.fetch.kind;
+          FaultWipeSetup: release dut.setup_wipe.state;
+          FaultWipeJob: release dut.job_wipe.state;
           default: release dut_seq.g_slot[SERVICE_SLOT].u_slot.seq_state;
         endcase
       end
@@ -1896,9 +1910,33 @@ module tb_sjp_keysetup;
     run_faulted_load(FaultSlotLoad, 1, "of the service slot in a load");
     run_faulted_load(FaultSlotClear, 1, "of the service slot in the clear before a load");
     run_faulted_load(FaultSlotWipe, 1, "of the service slot in the wipe after a load");
+    run_faulted_load(FaultFetch, 1, "in the blob fetch of a load");
     run_load(1, BLOB_GOOD, status, cycles);
     check(status == ST_OK, $sformatf("load after the faults: status %0d", status));
     check_bank_constants(1, key_n, key_r2);
+
+    // A wipe that faults runs its request again, so the load still passes
+    // and its setup vectors are clear (run_load checks them).
+    arm_fault(FaultWipeSetup);
+    run_load(3, BLOB_GOOD, status, cycles);
+    fault_armed = 0;
+    check(fault_forced, "setup wipe: fault not forced");
+    check(status == ST_OK, $sformatf("load with a fault in its wipe: status %0d", status));
+    check_bank_constants(3, key_n, key_r2);
+
+    // the same for a job's wipe while it holds a job slot
+    job_vector_base = CTX_VECS;
+    jobs_on = 1'b1;
+    repeat (400) @(negedge clk);
+    jobs_on = 1'b0;
+    while (dut_seq.slot_busy[JOB_SLOTS-1:0] != '0) @(negedge clk);
+    check_wram_nonzero(CTX_VECS * VEC_WORDS, "products into context 1");
+    arm_fault(FaultWipeJob);
+    run_wipe(1, cycles);
+    fault_armed = 0;
+    check(fault_forced, "job wipe: fault not forced");
+    check_context_wiped(1, "wipe with a fault");
+    check_job_slots_wiped("wipe with a fault");
 
     // A zeroize that meets a fault of the service slot runs once more.
     runs_before = zero_runs;
