@@ -1771,9 +1771,10 @@ module tb_sjp_keysetup;
   // ------------------------------------------------------------------
   // Fault injection. At the first falling edge where its moment has come,
   // the armed fault puts a state register into its unused encoding, where it
-  // stays until the logic assigns it again, as after an upset: either Fermat
-  // engine, or the service slot of the sequencer, which then ends its program
-  // (or none, when it was idle) as failed.
+  // stays until the logic assigns it again, as after an upset: a Fermat
+  // engine, a wipe, the kind of the blob fetch, or the service slot of the
+  // sequencer, which then ends its program (or none, when it was idle) as
+  // failed.
   localparam int FaultLoadWait = 1;
   localparam int FaultLoadIssue = 2;
   localparam int FaultTableWait = 3;
@@ -1792,12 +1793,14 @@ module tb_sjp_keysetup;
   int fault_armed = 0;
   bit fault_forced = 1'b0;
   int fermat_faults = 0;
+  int fermat_runs = 0;
   int zero_runs = 0;
 
   always @(posedge clk) begin
     if (dut.load_engine.ops.fermat.fm_fault || dut.table_engine.fermat.fm_fault)
       fermat_faults <= fermat_faults + 1;
     if (dut.zero_start) zero_runs <= zero_runs + 1;
+    if (dut.load_engine.fm_start) fermat_runs <= fermat_runs + 1;
   end
 
   wire service_quiet = !dut_seq.slot_busy[SERVICE_SLOT] && !dut.load_engine.prg_pending;
@@ -1881,6 +1884,7 @@ module tb_sjp_keysetup;
     bit [2:0] status;
     int cycles;
     int faults_before = fermat_faults;
+    int runs_before = fermat_runs;
     arm_fault(kind);
     run_load(bank, BLOB_GOOD, status, cycles);
     fault_armed = 0;
@@ -1890,6 +1894,8 @@ module tb_sjp_keysetup;
     check_bank_zero(bank, what);
     if (kind == FaultLoadWait || kind == FaultLoadIssue)
       check(fermat_faults == faults_before + 1, {what, ": the Fermat engine reported no fault"});
+    // a faulted fetch ends the load at its field check, before any inversion
+    if (kind == FaultFetch) check(fermat_runs == runs_before, {what, ": the load went on"});
   endtask
 
   task automatic fault_tests();
