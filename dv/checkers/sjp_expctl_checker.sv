@@ -141,6 +141,11 @@ module sjp_expctl_checker (
   input [CONTEXTS-1:0] exp_wipe_grant;
   input [CONTEXTS-1:0] exp_wipe_done;
 
+  // The fault-injection test fails products and forces unused encodings on
+  // purpose, so it turns off the assertions that say normal work never does.
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
+
   // True when product b reads or writes a vector that product a writes,
   // or writes a vector that product a reads. Only the source and vector
   // fields of a descriptor matter here.
@@ -442,9 +447,17 @@ module sjp_expctl_checker (
           job_done[c] && status == ST_VERIFY_FAIL |-> private_job)
       else $error("context %0d: VERIFY_FAIL of a public job", c);
 
+      // Only the verdict of a private job's VERIFY, its last product, ends
+      // failed. Any other failed product takes the fault ending.
+      assert property (@(posedge clk) disable iff (!rst_n || fault_inject)
+          prod_fail[c] |-> private_job && outstanding == 1 &&
+          recent[0][PRG_KIND+:2] == PRG_VERIFY)
+      else $error("context %0d: product other than a VERIFY ended failed", c);
+
       // Once a private job has written its scratch area, it ends only after
-      // both scratch conversions and both clearing reads.
-      assert property (@(posedge clk) disable iff (!rst_n)
+      // both scratch conversions and both clearing reads. A fault can cut the
+      // scratch stage, and the wipe then clears the words.
+      assert property (@(posedge clk) disable iff (!rst_n || fault_inject)
           job_done[c] |-> (sink_conversions == 0 && clear_conversions == 0) ||
           (sink_conversions == 2 && clear_conversions == 2))
       else
@@ -594,4 +607,67 @@ bind sjp_expctl sjp_expctl_checker #(
     .exp_wipe_request(exp_wipe_request),
     .exp_wipe_grant(exp_wipe_grant),
     .exp_wipe_done(exp_wipe_done)
+);
+
+// Assertions of one context's job and product sequence, bound into every
+// instance of sjp_exp_job and sjp_exp_products.
+module sjp_exp_job_checker (
+    clk,
+    rst_n,
+    conv_named,
+    rev_named
+);
+  input logic clk;
+  input logic rst_n;
+  input logic conv_named;
+  input logic rev_named;
+
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
+
+  // an unused conversion index ends the job with BUS_ERROR
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) conv_named && rev_named)
+  else $error("conversion index in an unused encoding");
+
+endmodule
+
+bind sjp_exp_job sjp_exp_job_checker u_sjp_exp_job_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .conv_named(exp_conv <= CONV_A),
+    .rev_named(exp_rev <= REV_H)
+);
+
+module sjp_exp_products_checker (
+    clk,
+    rst_n,
+    active,
+    step_named,
+    fault
+);
+  input logic clk;
+  input logic rst_n;
+  input logic active;
+  input logic step_named;
+  input logic fault;
+
+  bit fault_inject;
+  initial fault_inject = $test$plusargs("FAULT_INJECT");
+
+  // The unused step encodings and a failed product outside the verdict end
+  // the job with BUS_ERROR, and neither is reached in normal operation.
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) active |-> step_named)
+  else $error("product step in an unused encoding");
+
+  assert property (@(posedge clk) disable iff (!rst_n || fault_inject) !fault)
+  else $error("product fault latched");
+
+endmodule
+
+bind sjp_exp_products sjp_exp_products_checker u_sjp_exp_products_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .active(prd_active),
+    .step_named(prd_step <= STEP_VERIFY),
+    .fault(prd_faulted)
 );

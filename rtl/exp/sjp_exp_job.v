@@ -226,16 +226,25 @@ module sjp_exp_job (
   /* verilator lint_on UNUSEDSIGNAL */
   wire products_finished;
   wire products_fail;
+  wire products_fault;
   wire products_drained;
   wire exp_abort;
+  wire index_unused;
+  wire index_fault;
 
   assign job_ready = (exp_state == S_IDLE);
   assign exp_abort = exp_abort_seen || (job_abort && (exp_state != S_IDLE));
   assign exp_rc_stop = exp_abort && !exp_scratch;
 
+  // An unused conversion index, which only an upset can give, ends the job
+  // before its wipe. The products stay stopped through the wipe too.
+  assign index_unused = (exp_conv > CONV_A) || (exp_rev > REV_H);
+  assign index_fault = index_unused && (exp_state != S_IDLE) && (exp_state != S_WIPE_REQ) &&
+      (exp_state != S_WIPE_WAIT);
+
   // the scratch stage and the wipe keep their requests through an abort
-  assign exp_fc_request = (exp_state == S_CONVERT_REQ) && !exp_rc_stop;
-  assign exp_rc_request = (exp_state == S_REVERSE_REQ) && !exp_rc_stop;
+  assign exp_fc_request = (exp_state == S_CONVERT_REQ) && !exp_rc_stop && !index_fault;
+  assign exp_rc_request = (exp_state == S_REVERSE_REQ) && !exp_rc_stop && !index_fault;
   assign exp_wipe_request = (exp_state == S_WIPE_REQ);
 
   // products
@@ -253,7 +262,7 @@ module sjp_exp_job (
       .prd_start_public(start_public),
       .prd_start_crt(start_crt),
       .prd_start_verify(start_verify),
-      .prd_abort(exp_abort),
+      .prd_abort(exp_abort || index_unused),
       .prd_clear(finish),
       .prd_class(exp_class_r),
       .prd_prime_class(exp_prime_class),
@@ -262,6 +271,7 @@ module sjp_exp_job (
       .prd_ks_base(exp_ks_base),
       .prd_finished(products_finished),
       .prd_fail(products_fail),
+      .prd_fault(products_fault),
       .prd_drained(products_drained),
       .prod_valid(prod_valid),
       .prod_desc(prod_desc),
@@ -420,12 +430,19 @@ module sjp_exp_job (
       end
 
       // Once the CRT block is done the scratch stage starts, and from then
-      // on an abort waits for its four conversions.
+      // on an abort waits for its four conversions. A failed product stops
+      // the block like an abort, and the job writes nothing and reports
+      // BUS_ERROR, as for a fault in its result conversion.
       S_PRODUCT: begin
         if (exp_abort) begin
           if (products_drained) begin
             finish = 1'b1;
             finish_status = ST_ABORTED;
+          end
+        end else if (products_fault) begin
+          if (products_drained) begin
+            finish = 1'b1;
+            finish_status = ST_BUS_ERROR;
           end
         end else if (products_finished) begin
           if (exp_conv == CONV_HIGH) begin
@@ -480,6 +497,25 @@ module sjp_exp_job (
 
       default: state_next = S_IDLE;
     endcase
+
+    // After an unused index the job ends with BUS_ERROR once the conversion
+    // or the products it started have stopped.
+    if (index_fault) begin
+      state_next = exp_state;
+      conv_next = exp_conv;
+      rev_next = exp_rev;
+      scratch_next = exp_scratch;
+      start_public = 1'b0;
+      start_crt = 1'b0;
+      start_verify = 1'b0;
+      finish_status = ST_BUS_ERROR;
+      case (exp_state)
+        S_CONVERT_WAIT: finish = exp_fc_done;
+        S_PRODUCT: finish = products_drained;
+        S_REVERSE_WAIT: finish = exp_rc_done;
+        default: finish = 1'b1;
+      endcase
+    end
 
     // Every private job that got past its issue ends through the wipe.
     if (finish && exp_private && (exp_state != S_IDLE) && (exp_state != S_WIPE_WAIT)) begin

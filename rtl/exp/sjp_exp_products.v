@@ -22,6 +22,7 @@ module sjp_exp_products (
     prd_ks_base,
     prd_finished,
     prd_fail,
+    prd_fault,
     prd_drained,
     prod_valid,
     prod_desc,
@@ -64,6 +65,7 @@ module sjp_exp_products (
   input [KS_ADDR_W-1:0] prd_ks_base;
   output reg prd_finished;
   output prd_fail;
+  output prd_fault;
   output prd_drained;
 
   // products to the lane arbiter
@@ -124,6 +126,7 @@ module sjp_exp_products (
   reg [ISSUED_W-1:0] prd_issued;
   reg [OUTSTANDING_W-1:0] prd_outstanding;
   reg prd_failed;
+  reg prd_faulted;
   reg [11:0] crt_steps_left;
   reg [1:0] crt_p_loc0;
   reg [1:0] crt_p_loc1;
@@ -140,6 +143,8 @@ module sjp_exp_products (
   reg [ISSUED_W-1:0] issued_next;
   reg [OUTSTANDING_W-1:0] outstanding_next;
   reg failed_next;
+  reg faulted_next;
+  reg stop;
   reg [11:0] crt_steps_next;
   reg [1:0] crt_p_loc0_next;
   reg [1:0] crt_p_loc1_next;
@@ -152,6 +157,13 @@ module sjp_exp_products (
 
   wire product_handshake = prod_valid && prod_ready;
   wire product_hold = prod_valid && !prod_ready;
+
+  // The VERIFY product reads the exit product's result, so its done is the
+  // last of the block, and only that done carries the verdict. A failed
+  // done of any other product, or a step outside the named ones, is a fault.
+  wire verdict_done = (prd_step == STEP_VERIFY) && (prd_issued != {ISSUED_W{1'b0}}) &&
+      (prd_outstanding == {{(OUTSTANDING_W - 1) {1'b0}}, 1'b1});
+  wire step_unused = prd_active && (prd_step > STEP_VERIFY);
 
   // exponent bits of the CRT ladders
   wire crt_p_bit;
@@ -541,7 +553,10 @@ module sjp_exp_products (
     set_next = prd_set;
     steps_left_next = prd_steps_left;
     bits_next = prd_bits;
-    failed_next = prd_failed || ((prd_step == STEP_VERIFY) && prod_done && prod_fail);
+    failed_next = prd_failed || (verdict_done && prod_done && prod_fail);
+    faulted_next = !prd_load && (prd_faulted || (!verdict_done && prod_done && prod_fail) ||
+        step_unused);
+    stop = prd_abort || faulted_next;
     crt_steps_next = crt_steps_left;
     crt_p_loc0_next = crt_p_loc0;
     crt_p_loc1_next = crt_p_loc1;
@@ -570,7 +585,7 @@ module sjp_exp_products (
       crt_p_loc1_next = 2'd0;
       crt_q_loc0_next = 2'd1;
       crt_q_loc1_next = 2'd0;
-    end else if (prd_active && !prd_abort && (issued_next == step_products(prd_step))) begin
+    end else if (prd_active && !stop && (issued_next == step_products(prd_step))) begin
       // A step ends when its last product is accepted. Only the end of a
       // block waits for the products to be done.
       case (prd_step)
@@ -629,12 +644,12 @@ module sjp_exp_products (
          {{(COUNT_W - ISSUED_W) {1'b0}}, issued_next});
     bits_known = (step_next != STEP_CRT_LADDER) || (issued_next != {ISSUED_W{1'b0}}) ||
         crt_bits_valid;
-    valid_next = product_hold ||
-        (active_next && !prd_abort && (issued_next != step_products(step_next)) && operands_known &&
-         bits_known);
+    valid_next = product_hold || (active_next && !stop && (issued_next != step_products(step_next))
+                                  && operands_known && bits_known);
   end
 
   assign prd_fail = failed_next;
+  assign prd_fault = faulted_next;
   assign prd_drained = !product_hold && (outstanding_next == {OUTSTANDING_W{1'b0}}) &&
       !crt_bits_busy;
 
@@ -649,6 +664,7 @@ module sjp_exp_products (
       prd_issued <= {ISSUED_W{1'b0}};
       prd_outstanding <= {OUTSTANDING_W{1'b0}};
       prd_failed <= 1'b0;
+      prd_faulted <= 1'b0;
       crt_steps_left <= 12'd0;
       crt_p_loc0 <= 2'd0;
       crt_p_loc1 <= 2'd0;
@@ -664,6 +680,7 @@ module sjp_exp_products (
       prd_issued <= issued_next;
       prd_outstanding <= outstanding_next;
       prd_failed <= failed_next;
+      prd_faulted <= faulted_next;
       crt_steps_left <= crt_steps_next;
       crt_p_loc0 <= crt_p_loc0_next;
       crt_p_loc1 <= crt_p_loc1_next;
