@@ -35,6 +35,14 @@ module tb_sjp_expctl;
     ABORT_AT_CLEAR
   } abort_plan_t;
 
+  // unused encodings forced by the fault-injection test
+  typedef enum bit [1:0] {
+    FORCE_NONE,
+    FORCE_STEP,
+    FORCE_CONV,
+    FORCE_REV
+  } force_t;
+
   // a product as granted: grant and start cycles relative to the job start
   typedef struct {
     int cycle;
@@ -93,6 +101,7 @@ module tb_sjp_expctl;
     int fc_error_at;
     bit rc_error;
     bit force_fail;
+    int fail_at;
     abort_plan_t abort_plan;
     int abort_value;
 
@@ -134,6 +143,11 @@ module tb_sjp_expctl;
     int wipes;
     bit wiped;
     int work_cycle;
+    bit fault_seen;
+    force_t forced;
+    bit scratch_clear_at_wipe;
+    int fault_cycle;
+    int products_after_fault;
   endclass
 
   // banks
@@ -568,6 +582,8 @@ module tb_sjp_expctl;
     job.e[ebits-1] = 1'b1;
     job.x = mod_n(wide_t'(random_num(PUBLIC_W)), bank_n[job.bank]);
     job.fc_error_at = -1;
+    job.fail_at = -1;
+    job.fault_cycle = -1;
     job.abort_plan = ABORT_NONE;
     job.trace = {};
     return job;
@@ -672,6 +688,9 @@ module tb_sjp_expctl;
 
   bit [CONTEXTS-1:0] abort_driven;
   int abort_age[CONTEXTS];
+
+  // the value of an encoding forced by the fault-injection test
+  logic [3:0] forced_value;
 
   function automatic int product_count(int ebits);
     return 2 + 2 * (ebits - 1) + 1;
@@ -801,6 +820,7 @@ module tb_sjp_expctl;
     bit [2:0] expected;
     string tag;
     bit scratch_stage;
+    bit scratch_ok;
     num_t want;
     job.finished = 1;
     job.status = status;
@@ -823,6 +843,7 @@ module tb_sjp_expctl;
     else if (job.fc_error || job.fc_error_at == 0) expected = ST_BUS_ERROR;
     else if (job.x >= bank_n[job.bank]) expected = ST_INPUT_RANGE;
     else if (job.fc_error_at > 0) expected = ST_BUS_ERROR;
+    else if (job.fault_seen || job.forced != FORCE_NONE) expected = ST_BUS_ERROR;
     else if (job.op == OP_RSA_PRIVATE && (job.force_fail || power(
             want, job.e, bank_n[job.bank]
         ) != job.x))
@@ -844,6 +865,10 @@ module tb_sjp_expctl;
     if (done_fail[job.ctx].size() != 0 || (fc_active && fc_job == job) ||
         (rc_active && rc_job == job)) begin
       error($sformatf("%s: done with work outstanding", tag));
+      return;
+    end
+    if (job.products_after_fault > 1) begin
+      error($sformatf("%s: %0d products requested after a fault", tag, job.products_after_fault));
       return;
     end
     if (job.products_after_abort > 1) begin
@@ -872,7 +897,7 @@ module tb_sjp_expctl;
         error($sformatf("%s: result %h, expected %h", tag, job.result, want));
         return;
       end
-    end else if (job.result_written && !job.rc_error &&
+    end else if (job.result_written && !job.rc_error && job.forced != FORCE_REV &&
                  !(expected == ST_ABORTED && job.abort_cycle > job.rc_done_cycle)) begin
       error($sformatf("%s: result written with status %0d", tag, status));
       return;
@@ -895,7 +920,7 @@ module tb_sjp_expctl;
     end
 
     // private work: dp and dq read in full, the scratch stage whole or not at
-    // all, and the scratch area clear at the end
+    // all, and the scratch area clear before the wipe
     if (job.op == OP_RSA_PRIVATE) begin
       scratch_stage = (expected == ST_OK || expected == ST_VERIFY_FAIL ||
                        (expected == ST_BUS_ERROR && job.rc_error));
@@ -907,14 +932,18 @@ module tb_sjp_expctl;
         error($sformatf("%s: %0d key store reads, expected %0d", tag, job.ks_reads, job.words));
         return;
       end
-      if (!((job.sink_writes == 0 && job.clear_reads == 0) ||
-            (job.sink_writes == 2 && job.clear_reads == 2)) ||
+      // an unused conversion index may cut the scratch stage short
+      if ((job.forced != FORCE_CONV && job.forced != FORCE_REV &&
+           !((job.sink_writes == 0 && job.clear_reads == 0) ||
+             (job.sink_writes == 2 && job.clear_reads == 2))) ||
           (scratch_stage && job.sink_writes != 2)) begin
         error($sformatf(
               "%s: %0d scratch writes, %0d clearing reads", tag, job.sink_writes, job.clear_reads));
         return;
       end
-      if (!scratch_clear(job.ctx)) begin
+      scratch_ok = (job.wipes == 0) ?
+          scratch_clear(job.ctx) : (job.scratch_clear_at_wipe || job.forced != FORCE_NONE);
+      if (!scratch_ok) begin
         error($sformatf("%s: scratch area not clear", tag));
         return;
       end
@@ -1090,7 +1119,11 @@ module tb_sjp_expctl;
         if (done_fail[c].size() != 0) begin
           prod_done[c] = 1'b1;
           prod_fail[c] = done_fail[c].pop_front();
-          if (ctx_job[c] != null) ctx_job[c].work_cycle = cycle;
+          if (ctx_job[c] != null) begin
+            ctx_job[c].work_cycle = cycle;
+            if (prod_fail[c] && ctx_job[c].fault_seen && ctx_job[c].fault_cycle < 0)
+              ctx_job[c].fault_cycle = cycle;
+          end
         end
       end
 
@@ -1241,6 +1274,12 @@ module tb_sjp_expctl;
         t = mod_n(wide_t'(t) + wide_t'(mul_mod(slot[s].x2, slot[s].y2, m)), m);
       vec_value[slot[s].z] = halve(t, m, r);
       vec_valid[slot[s].z] = 1;
+
+      // an injected fault keeps the result and only sets the fail bit
+      if (slot[s].index == job.fail_at) begin
+        fail = 1;
+        job.fault_seen = 1;
+      end
     end
     done_fail[slot[s].ctx].push_back(fail);
     slot[s].busy = 0;
@@ -1333,6 +1372,7 @@ module tb_sjp_expctl;
     job.trace.push_back(entry);
     job.descs.push_back(desc);
     job.products++;
+    if (job.fault_cycle >= 0 && cycle > job.fault_cycle) job.products_after_fault++;
   endtask
 
   // Forward conversions: the input with its compare, then for a private job
@@ -1439,8 +1479,8 @@ module tb_sjp_expctl;
     end
   endtask
 
-  // Key setup's wipe of a private job's vectors, one at a time. A job asks
-  // only once every product and conversion of it is over.
+  // Key setup's wipe of a private job's vectors and scratch words, one at a
+  // time. A job asks only once every product and conversion of it is over.
   task automatic wipe_model();
     wipe_done = 1'b0;
     if (wipe_active) begin
@@ -1448,7 +1488,10 @@ module tb_sjp_expctl;
       if (wipe_left <= 0) begin
         wipe_active = 0;
         wipe_done   = 1'b1;
-        if (wipe_job != null) wipe_job.wiped = 1;
+        if (wipe_job != null) begin
+          wipe_job.wiped = 1;
+          for (int i = 0; i < KS_SCRATCH_WORDS; i++) ks_mem[scratch_base(wipe_job.ctx)+i] = 64'd0;
+        end
       end
     end
     wipe_req_ready = !wipe_active && ($urandom_range(1, 100) <= ready_percent);
@@ -1465,6 +1508,7 @@ module tb_sjp_expctl;
             done_fail[job.ctx].size() != 0)
           error($sformatf("job %0d: wipe with a conversion or a done outstanding", job.id));
         job.wipes++;
+        job.scratch_clear_at_wipe = scratch_clear(job.ctx);
       end
       wipe_active = 1;
       wipe_job = job;
@@ -1817,57 +1861,10 @@ module tb_sjp_expctl;
     end
   endtask
 
-  initial begin
-    int seed;
+  // directed, timing, abort and random jobs, and the private keys
+  task automatic regular_tests();
     exp_job job;
     exp_job other;
-    if (!$value$plusargs("seed=%d", seed)) seed = SEED;
-    void'($urandom(seed));
-    passed = 0;
-    failed = 0;
-    cycle = 0;
-    next_id = 0;
-    rst_n = 1'b0;
-    job_valid = '0;
-    job_op = '0;
-    job_bank = '0;
-    job_private = '0;
-    job_src = '0;
-    job_dst = '0;
-    job_words = '0;
-    job_class = '0;
-    job_ebits = '0;
-    job_e = '0;
-    job_abort = '0;
-    prod_ready = '0;
-    prod_done = '0;
-    prod_fail = '0;
-    fc_req_ready = 1'b0;
-    fc_done = 1'b0;
-    fc_below = 1'b0;
-    fc_bus_error = 1'b0;
-    rc_req_ready = 1'b0;
-    rc_done = 1'b0;
-    rc_bus_error = 1'b0;
-    ks_req_ready = 1'b0;
-    ks_rsp_valid = 1'b0;
-    ks_rsp_data = '0;
-    wipe_req_ready = 1'b0;
-    wipe_done = 1'b0;
-    wipe_active = 0;
-    prev_hold = '0;
-    latency_by_index = 0;
-    grant_age = 0;
-    abort_driven = '0;
-    lane_pointer = 0;
-    for (int c = 0; c < CONTEXTS; c++) abort_age[c] = 0;
-    for (int b = 0; b < BANKS; b++) make_bank(b, $urandom_range(8, PUBLIC_W));
-    make_bank(1, PUBLIC_W);
-    set_random_timing();
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    repeat (3) @(posedge clk);
 
     // directed exponents
     queue_job(new_job(0, 17, 64'h1_0001));
@@ -2068,6 +2065,224 @@ module tb_sjp_expctl;
         run_all("private and public traffic");
       end
     end
+  endtask
+
+  // A job ended by a fault completes BUS_ERROR without converting a result,
+  // unless the fault hit that conversion, and a private one still has its
+  // wipe.
+  task automatic check_fault(exp_job job, string name);
+    check(job.finished && job.status == ST_BUS_ERROR, $sformatf(
+          "%s: job %0d status %0d", name, job.id, job.status));
+    check(job.fault_seen || job.forced != FORCE_NONE, $sformatf(
+          "%s: job %0d saw no fault", name, job.id));
+    if (job.forced != FORCE_REV)
+      check(!job.rc_seen && !job.result_written, $sformatf(
+            "%s: job %0d converted a result", name, job.id));
+    if (job.op == OP_RSA_PRIVATE)
+      check(job.wipes == 1 && job.wiped && scratch_clear(job.ctx), $sformatf(
+            "%s: job %0d not wiped", name, job.id));
+  endtask
+
+  // One cycle of an unused encoding in the job of context 0 or 2
+  task automatic force_unused(exp_job job, force_t what, int value);
+    forced_value = 4'(value);
+    @(negedge clk);
+    if (what == FORCE_STEP && job.ctx == 0)
+      force dut.gen_context[0].u_job.u_products.prd_step = forced_value;
+    else if (what == FORCE_STEP) force dut.gen_context[2].u_job.u_products.prd_step = forced_value;
+    else if (what == FORCE_CONV && job.ctx == 0)
+      force dut.gen_context[0].u_job.exp_conv = forced_value[2:0];
+    else if (what == FORCE_CONV) force dut.gen_context[2].u_job.exp_conv = forced_value[2:0];
+    else if (job.ctx == 0) force dut.gen_context[0].u_job.exp_rev = forced_value[1:0];
+    else force dut.gen_context[2].u_job.exp_rev = forced_value[1:0];
+    job.forced = what;
+    job.fault_cycle = cycle + 1;
+    @(negedge clk);
+    if (what == FORCE_STEP && job.ctx == 0) release dut.gen_context[0].u_job.u_products.prd_step;
+    else if (what == FORCE_STEP) release dut.gen_context[2].u_job.u_products.prd_step;
+    else if (what == FORCE_CONV && job.ctx == 0) release dut.gen_context[0].u_job.exp_conv;
+    else if (what == FORCE_CONV) release dut.gen_context[2].u_job.exp_conv;
+    else if (job.ctx == 0) release dut.gen_context[0].u_job.exp_rev;
+    else release dut.gen_context[2].u_job.exp_rev;
+  endtask
+
+  // Products that end failed outside a VERIFY, and every unused encoding of
+  // the product step and the conversion indexes forced for one cycle in the
+  // middle of work. Each job must end BUS_ERROR without hanging, and the job
+  // beside it and the jobs after it must end normally.
+  task automatic fault_tests();
+    exp_job job;
+    exp_job other;
+    int garner;
+    int verify;
+    int position[7];
+
+    // public ladder: the map, two ladder products and the exit
+    set_random_timing();
+    for (int k = 0; k < 4; k++) begin
+      job = new_job(0, 17, 64'h1_0001);
+      job.fail_at = (k == 3) ? product_count(17) - 1 : 4 * k;
+      queue_job(job);
+      other = new_job(1, 17, 64'h1_0001);
+      queue_job(other);
+      run_all("public product fault");
+      check_fault(job, "public product fault");
+      check(other.status == ST_OK, $sformatf(
+            "public product fault: neighbour status %0d", other.status));
+    end
+
+    // every unused step in the middle of a public ladder
+    for (int value = 9; value < 16; value++) begin
+      job = new_job(0, 64, {$urandom, $urandom});
+      queue_job(job);
+      other = new_job(1, 17, 64'h1_0001);
+      queue_job(other);
+      while (job.products < 40) @(posedge clk);
+      force_unused(job, FORCE_STEP, value);
+      run_all("public unused step");
+      check_fault(job, $sformatf("public unused step %0d", value));
+      check(other.status == ST_OK, $sformatf(
+            "public unused step: neighbour status %0d", other.status));
+    end
+
+    // every unused conversion index while the input converts, and the
+    // unused reverse index while the result converts
+    fc_latency_min = 200;
+    fc_latency_max = 200;
+    for (int value = 5; value < 8; value++) begin
+      job = new_job(0, 17, 64'h1_0001);
+      queue_job(job);
+      while (!job.fc_seen) @(posedge clk);
+      repeat (20) @(posedge clk);
+      force_unused(job, FORCE_CONV, value);
+      run_all("public unused conversion");
+      check_fault(job, $sformatf("public unused conversion %0d", value));
+      check(job.products == 0, "public unused conversion: products ran");
+    end
+    set_random_timing();
+    rc_latency_min = 200;
+    rc_latency_max = 200;
+    job = new_job(0, 17, 64'h1_0001);
+    queue_job(job);
+    while (!job.rc_seen) @(posedge clk);
+    repeat (20) @(posedge clk);
+    force_unused(job, FORCE_REV, 3);
+    run_all("public unused reverse conversion");
+    check_fault(job, "public unused reverse conversion");
+    set_random_timing();
+
+    // private job: both ladders' entry, the ladders, Garner's step, the
+    // recombination, the verify ladder's map and its exit
+    load_key("dv/tests/cases/rsa_1024.txt");
+    if (keys.size() != 1) return;
+    make_private_bank(4, 0, 1024, 0, 0);
+    garner = 4 + 4 * 512;
+    verify = garner + 4;
+    position = '{1, 4 + 4 * 200 + 3, garner, garner + 1, garner + 3, verify, 0};
+    position[6] = verify + product_count(keys[0].ebits) - 1;
+    foreach (position[k]) begin
+      job = new_private_job(4, 0);
+      job.fail_at = position[k];
+      queue_job(job);
+      other = new_job(1, 17, 64'h1_0001);
+      queue_job(other);
+      run_all("private product fault");
+      check_fault(job, $sformatf("private product fault at %0d", position[k]));
+      check((position[k] >= garner + 2) == (job.sink_writes == 2), $sformatf(
+            "private product fault at %0d: %0d scratch conversions", position[k], job.sink_writes));
+      check(other.status == ST_OK, $sformatf(
+            "private product fault: neighbour status %0d", other.status));
+    end
+
+    // private job: an unused step and an unused conversion index in the
+    // CRT ladders, an unused index while c_lo converts and while a_q is
+    // written to the scratch area
+    for (int k = 0; k < 4; k++) begin
+      job = new_private_job(4, 0);
+      queue_job(job);
+      if (k < 2) begin
+        while (job.products < 300) @(posedge clk);
+        force_unused(job, (k == 0) ? FORCE_STEP : FORCE_CONV, (k == 0) ? 12 : 5);
+      end else if (k == 2) begin
+        fc_latency_min = 200;
+        fc_latency_max = 200;
+        while (job.conversions < 2) @(posedge clk);
+        repeat (20) @(posedge clk);
+        force_unused(job, FORCE_CONV, 6);
+      end else begin
+        rc_latency_min = 200;
+        rc_latency_max = 200;
+        while (job.sink_writes < 1) @(posedge clk);
+        repeat (20) @(posedge clk);
+        force_unused(job, FORCE_REV, 3);
+      end
+      run_all("private unused encoding");
+      set_random_timing();
+      check_fault(job, $sformatf("private unused encoding %0d", k));
+    end
+
+    // normal jobs on the faulted contexts
+    job = new_job(0, 17, 64'h1_0001);
+    queue_job(job);
+    other = new_private_job(4, 1);
+    queue_job(other);
+    run_all("after the faults");
+    check(job.status == ST_OK && other.status == ST_OK, $sformatf(
+          "after the faults: statuses %0d %0d", job.status, other.status));
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = SEED;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    next_id = 0;
+    rst_n = 1'b0;
+    job_valid = '0;
+    job_op = '0;
+    job_bank = '0;
+    job_private = '0;
+    job_src = '0;
+    job_dst = '0;
+    job_words = '0;
+    job_class = '0;
+    job_ebits = '0;
+    job_e = '0;
+    job_abort = '0;
+    prod_ready = '0;
+    prod_done = '0;
+    prod_fail = '0;
+    fc_req_ready = 1'b0;
+    fc_done = 1'b0;
+    fc_below = 1'b0;
+    fc_bus_error = 1'b0;
+    rc_req_ready = 1'b0;
+    rc_done = 1'b0;
+    rc_bus_error = 1'b0;
+    ks_req_ready = 1'b0;
+    ks_rsp_valid = 1'b0;
+    ks_rsp_data = '0;
+    wipe_req_ready = 1'b0;
+    wipe_done = 1'b0;
+    wipe_active = 0;
+    prev_hold = '0;
+    latency_by_index = 0;
+    grant_age = 0;
+    abort_driven = '0;
+    lane_pointer = 0;
+    for (int c = 0; c < CONTEXTS; c++) abort_age[c] = 0;
+    for (int b = 0; b < BANKS; b++) make_bank(b, $urandom_range(8, PUBLIC_W));
+    make_bank(1, PUBLIC_W);
+    set_random_timing();
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    if ($test$plusargs("FAULT_INJECT")) fault_tests();
+    else regular_tests();
 
     // every queued job must have finished
     foreach (jobs[i]) begin
