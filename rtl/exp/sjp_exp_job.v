@@ -468,9 +468,14 @@ module sjp_exp_job (
         end
       end
 
+      // A scratch conversion has no bus, so its error bit means a fault of
+      // the converter, and the job ends without using the partial value.
       S_REVERSE_WAIT: begin
         if (exp_rc_done) begin
-          if (exp_rev == REV_A) begin
+          if (exp_rc_sink_ks && exp_rc_bus_error && !exp_abort) begin
+            finish = 1'b1;
+            finish_status = ST_BUS_ERROR;
+          end else if (exp_rev == REV_A) begin
             rev_next   = REV_H;
             state_next = S_REVERSE_REQ;
           end else if (exp_rev == REV_H) begin

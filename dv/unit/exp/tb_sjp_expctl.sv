@@ -100,6 +100,7 @@ module tb_sjp_expctl;
     bit fc_error;
     int fc_error_at;
     bit rc_error;
+    int rc_scratch_error_at;
     bit force_fail;
     int fail_at;
     abort_plan_t abort_plan;
@@ -582,6 +583,7 @@ module tb_sjp_expctl;
     job.e[ebits-1] = 1'b1;
     job.x = mod_n(wide_t'(random_num(PUBLIC_W)), bank_n[job.bank]);
     job.fc_error_at = -1;
+    job.rc_scratch_error_at = -1;
     job.fail_at = -1;
     job.fault_cycle = -1;
     job.abort_plan = ABORT_NONE;
@@ -843,7 +845,8 @@ module tb_sjp_expctl;
     else if (job.fc_error || job.fc_error_at == 0) expected = ST_BUS_ERROR;
     else if (job.x >= bank_n[job.bank]) expected = ST_INPUT_RANGE;
     else if (job.fc_error_at > 0) expected = ST_BUS_ERROR;
-    else if (job.fault_seen || job.forced != FORCE_NONE) expected = ST_BUS_ERROR;
+    else if (job.fault_seen || job.forced != FORCE_NONE || job.rc_scratch_error_at >= 0)
+      expected = ST_BUS_ERROR;
     else if (job.op == OP_RSA_PRIVATE && (job.force_fail || power(
             want, job.e, bank_n[job.bank]
         ) != job.x))
@@ -933,7 +936,7 @@ module tb_sjp_expctl;
         return;
       end
       // an unused conversion index may cut the scratch stage short
-      if ((job.forced != FORCE_CONV && job.forced != FORCE_REV &&
+      if ((job.forced != FORCE_CONV && job.forced != FORCE_REV && job.rc_scratch_error_at < 0 &&
            !((job.sink_writes == 0 && job.clear_reads == 0) ||
              (job.sink_writes == 2 && job.clear_reads == 2))) ||
           (scratch_stage && job.sink_writes != 2)) begin
@@ -1541,6 +1544,8 @@ module tb_sjp_expctl;
             rc_job.result = mod_n(wide_t'(vec_value[rc_vec]), bank_n[rc_job.bank]);
             rc_job.result_written = 1;
           end
+        end else if (rc_index == rc_job.rc_scratch_error_at) begin
+          rc_bus_error = 1'b1;
         end else if (rc_index == 0) begin
           int words;
           words = int'(rc_job.words) / 2 + 1;
@@ -2219,6 +2224,20 @@ module tb_sjp_expctl;
       run_all("private unused encoding");
       set_random_timing();
       check_fault(job, $sformatf("private unused encoding %0d", k));
+    end
+
+    // private job: a converter fault in each scratch conversion
+    for (int k = 0; k < 2; k++) begin
+      job = new_private_job(4, 0);
+      job.rc_scratch_error_at = k;
+      queue_job(job);
+      run_all("private scratch conversion fault");
+      check(job.finished && job.status == ST_BUS_ERROR && !job.result_written, $sformatf(
+            "scratch conversion fault %0d: status %0d", k, job.status));
+      check(job.sink_writes == k + 1, $sformatf(
+            "scratch conversion fault %0d: %0d scratch conversions", k, job.sink_writes));
+      check(job.wipes == 1 && job.wiped && scratch_clear(job.ctx), $sformatf(
+            "scratch conversion fault %0d: job not wiped", k));
     end
 
     // normal jobs on the faulted contexts
