@@ -191,11 +191,6 @@ module sjp_seq_checker (
     end
   endgenerate
 
-  // A fault-injection test forces unused encodings, so it switches off the
-  // assertions that say normal operation never reaches them.
-  bit fault_inject;
-  initial fault_inject = $test$plusargs("FAULT_INJECT");
-
   // The fail bit goes with the done pulse of a VERIFY program only. A product
   // fails only from an unused step encoding.
   generate
