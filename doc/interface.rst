@@ -193,10 +193,21 @@ BAD_COMMAND   7     unknown opcode
 
 A state machine that finds itself in an unused encoding, which only a
 fault such as an upset can cause, ends its work with an error rather than
-wait. A key load then completes KEY_INVALID and its slot is zeroized, and
-a job whose result conversion faults completes BUS_ERROR. A fault in the
-table build after reset leaves STATUS.READY at 0 until the next reset.
-Not every unused encoding is covered yet (see the README's known issues).
+wait, and only once the work it started has stopped. A job then completes
+BUS_ERROR and writes no result. This holds for a product that ends failed
+other than by the verify check, for a fault of a conversion or of the
+job's own control, and for a fault of its queue entry. Only a fault that comes
+while the result is converted and written, or after that, can leave the
+result written, and a burst already requested is then finished with its
+write strobes off.
+A private job still has its working memory cleared before that
+completion. A KEY_LOAD completes KEY_INVALID and its slot is zeroized, also
+when the slot itself faults while it is loaded or when a program of key
+setup ends failed. A KEY_COMMIT whose queue entry faults completes
+KEY_INVALID, but it may already have swapped, so ``BANK[c]`` shows which
+slot is active. A zeroization that meets a failed program runs once more.
+A fault in the table build after reset leaves STATUS.READY at 0 until the
+next reset. An upset from one used encoding to another is not detected.
 
 Memory formats
 --------------
