@@ -60,6 +60,7 @@ module sjp_keysetup (
     fc_req_ready,
     fc_done,
     fc_below,
+    fc_bus_error,
     ks_req_valid,
     ks_req_write,
     ks_req_addr,
@@ -148,6 +149,7 @@ module sjp_keysetup (
   input fc_req_ready;
   input fc_done;
   input fc_below;
+  input fc_bus_error;
 
   output ks_req_valid;
   output ks_req_write;
@@ -750,15 +752,16 @@ module sjp_keysetup (
     endcase
   end
 
-  // A failed program of the service slot comes only from a fault of the slot.
-  // The request it meets ends with an error, and the flag is cleared as the
-  // next request is taken.
-  wire service_fault = service_failed || (svc_prg_done && svc_prg_fail);
+  // A failed program of the service slot, or an error of a conversion from
+  // the key store, comes only from a fault. The request it meets ends with an
+  // error, and the flag is cleared as the next request is taken.
+  wire fault_seen = (svc_prg_done && svc_prg_fail) || (fc_done && fc_bus_error);
+  wire service_fault = service_failed || fault_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) service_failed <= 1'b0;
     else if (state == ST_ZERO && zero_finished) service_failed <= 1'b0;
-    else if (svc_prg_done && svc_prg_fail) service_failed <= 1'b1;
+    else if (fault_seen) service_failed <= 1'b1;
     else if (zero_accept || load_accept) service_failed <= 1'b0;
   end
 

@@ -511,6 +511,7 @@ module sjp_top #(
       .fc_req_ready    (fc_req_ready[1]),
       .fc_done         (fc_done[1]),
       .fc_below        (fc_below[1]),
+      .fc_bus_error    (fc_bus_error[1]),
       .ks_req_valid    (kst_req_valid[0]),
       .ks_req_write    (kst_req_write[0]),
       .ks_req_addr     (kst_req_addr[0+:KS_ADDR_W]),

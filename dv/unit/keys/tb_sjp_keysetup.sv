@@ -94,6 +94,7 @@ module tb_sjp_keysetup;
   wire fc_req_ready;
   wire fc_done;
   wire fc_below;
+  wire fc_bus_error;
 
   wire [2:0] ks_req_valid;
   wire [2:0] ks_req_write;
@@ -206,6 +207,7 @@ module tb_sjp_keysetup;
       .fc_req_ready(fc_req_ready),
       .fc_done(fc_done),
       .fc_below(fc_below),
+      .fc_bus_error(fc_bus_error),
       .ks_req_valid(setup_ks_valid),
       .ks_req_write(setup_ks_write),
       .ks_req_addr(setup_ks_addr),
@@ -543,6 +545,7 @@ module tb_sjp_keysetup;
   assign fc_req_ready = model_fc_req_ready;
   assign fc_done = model_fc_done;
   assign fc_below = model_fc_below;
+  assign fc_bus_error = 1'b0;
   assign fc_rs_valid = model_fc_rs_valid;
   assign fc_rs_addr = model_fc_rs_addr;
   assign fc_rs_data = model_fc_rs_data;
@@ -730,6 +733,7 @@ module tb_sjp_keysetup;
   assign fc_req_ready = converter_req_ready[1];
   assign fc_done = converter_done[1];
   assign fc_below = converter_below[1];
+  assign fc_bus_error = converter_bus_error[1];
 
   // AXI master, read client 1 serves key setup
   logic m_axi_arready = 1'b0;
@@ -1787,6 +1791,7 @@ module tb_sjp_keysetup;
   localparam int FaultFetch = 10;
   localparam int FaultWipeSetup = 11;
   localparam int FaultWipeJob = 12;
+  localparam int FaultConvert = 13;
 
   localparam bit [4:0] ServiceUnused = 5'd27;
 
@@ -1823,6 +1828,7 @@ module tb_sjp_keysetup;
           dut.load_engine.fetch.beat == 4;
       FaultWipeSetup: return dut.setup_wipe.state == 3'd6;
       FaultWipeJob: return dut.job_wipe.state == 3'd3;
+      FaultConvert: return dut_converter.fc_state == 3'd3;
       default: return 1'b0;
     endcase
   endfunction
@@ -1838,6 +1844,7 @@ module tb_sjp_keysetup;
           FaultFetch: force dut.load_engine.fetch.kind = 2'd3;
           FaultWipeSetup: force dut.setup_wipe.state = 3'd7;
           FaultWipeJob: force dut.job_wipe.state = 3'd7;
+          FaultConvert: force dut_converter.fc_state = 3'd7;
           default: force dut_seq.g_slot[SERVICE_SLOT].u_slot.seq_state = ServiceUnused;
         endcase
         #1;
@@ -1847,6 +1854,7 @@ module tb_sjp_keysetup;
           FaultFetch: release dut.load_engine.fetch.kind;
           FaultWipeSetup: release dut.setup_wipe.state;
           FaultWipeJob: release dut.job_wipe.state;
+          FaultConvert: release dut_converter.fc_state;
           default: release dut_seq.g_slot[SERVICE_SLOT].u_slot.seq_state;
         endcase
       end
@@ -1917,6 +1925,7 @@ module tb_sjp_keysetup;
     run_faulted_load(FaultSlotClear, 1, "of the service slot in the clear before a load");
     run_faulted_load(FaultSlotWipe, 1, "of the service slot in the wipe after a load");
     run_faulted_load(FaultFetch, 1, "in the blob fetch of a load");
+    run_faulted_load(FaultConvert, 1, "in a conversion of a load");
     run_load(1, BLOB_GOOD, status, cycles);
     check(status == ST_OK, $sformatf("load after the faults: status %0d", status));
     check_bank_constants(1, key_n, key_r2);
