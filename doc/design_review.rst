@@ -309,6 +309,12 @@ residues. The ``p·q`` check, an abort or commit in mid-ladder, two
 contexts' ladders interleaved and the vector counts gave no fault. Cases
 30 to 32 are its findings.
 
+The plan for ending every unused state encoding safely was reviewed before
+it was built, in the same way, with faults meeting an abort, a load end, a
+commit, a job end and a reset worked through by hand. Cases 46 to 58 are
+its findings. Case 59 was found by the sequencer's fault-injection test,
+and case 60 by a read of the converters' error outputs.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 40 10 26 20
@@ -492,8 +498,10 @@ and 41 the grant.
        normal operation never reaches these arms. Tests ``keys_*``,
        ``seq_*``, ``revconv_*``, ``ctxmgr_*`` and
        ``top_*_private_key_invalid`` and the formal tasks ``banks``,
-       ``states``, ``order`` and ``progress`` pass with the change. No test
-       forces an unused encoding.
+       ``states``, ``order`` and ``progress`` pass with the change. The
+       fault-injection tests ``keys_fault_small``, ``seq_small_fault``,
+       ``revconv_fault`` and ``ctxmgr_small_fault`` force each of these
+       encodings in mid-work and check its ending.
    * - 43
      - The job slots' script words have no reset, so values of a private
        job that a reset interrupted stayed in them after READY.
@@ -510,8 +518,13 @@ and 41 the grant.
        for three other contexts' products because the slots are taken in
        a fixed order.
      - minor (a secret left behind, and latency for other contexts)
-     - None yet. Listed in the README's known issues.
-     - none
+     - The service slot's script words are now scrubbed with the job
+       slots' while the tables are built after reset. The fixed order and
+       the empty held slot remain, and are listed in the README's known
+       issues.
+     - checker ``a_scrub_before_ready`` (all four slots), tests
+       ``keys_*`` (script words zero at READY) and
+       ``top_*_reset_mid_load``
    * - 45
      - The same read of the fault endings of case 42 found three more
        fault-only gaps: a reconstruction fault while the reverse converter
@@ -520,5 +533,154 @@ and 41 the grant.
        a failed product outside a VERIFY step is not seen, so a public job
        can end OK with a wrong result.
      - hang and data corruption (fault only)
-     - None yet. Listed in the README's known issues.
-     - none
+     - Fixed as cases 53 to 56 describe.
+     - tests ``revconv_fault``, ``ctxmgr_small_fault`` and
+       ``expctl_fault_small``
+   * - 46
+     - A command entry in its unused phase cannot tell whether it was
+       waiting, running or done. Ending it by stopping its context's work
+       would abort an older job that had no fault, or zeroize a key that an
+       older load staged for its commit.
+     - minor (fault only)
+     - A job entry stops only a job it owns (its context runs a job and no
+       other job entry of the context is running), through that job's own
+       abort, and completes BUS_ERROR once the job has drained. Another
+       faulted job entry completes BUS_ERROR at once. A faulted load that
+       has not run starts again in its turn, already stopped, so key setup
+       clears its slot, and completes KEY_INVALID. If a later load or
+       commit of its context has acted, it completes KEY_INVALID at once.
+       Ending the load at once instead would let a following KEY_COMMIT
+       make the key it was meant to replace active.
+     - test ``ctxmgr_small_fault``, checker ``a_entry_phase_named``
+   * - 47
+     - A KEY_COMMIT that had swapped and was waiting to post faults and
+       completes KEY_INVALID, so the host takes the old key for the active
+       one.
+     - data corruption (fault only)
+     - The specification says that a commit ending this way may have
+       swapped, and that ``BANK[c]`` shows which slot is active.
+     - the interface specification, Completion status, and test
+       ``ctxmgr_small_fault``
+   * - 48
+     - An idle job slot of the lane arbiter kept its last owner, so a
+       fault arm reporting a failed product would send it to a context
+       with nothing in that slot. Its outstanding count would drain early
+       or wrap below zero.
+     - data corruption and hang (fault only)
+     - A slot has an owner only while it holds an offer or a product. The
+       owner is cleared at the done, at a withdrawn offer and at the fault's
+       end, and the fault arm reports a failed product only to an owner.
+     - test ``ctxmgr_small_fault``, checker ``a_slot_state_named``, formal
+       task ``arb`` (normal operation)
+   * - 49
+     - A slot whose done waits behind another slot of its context faults.
+       The waiting done was cleared only in the busy state, so the context
+       would get a done every cycle.
+     - hang (fault only)
+     - A pending done is cleared whenever it is emitted, whatever the
+       slot's state, and the fault arm emits exactly one done.
+     - test ``ctxmgr_small_fault``
+   * - 50
+     - A bank slot that faults while it is loaded asks for its
+       zeroization at once. A failed load end or an abort on the same edge
+       can free the slot first, and the next load then writes its key into
+       a slot that the late zeroization sets EMPTY.
+     - key leak (fault only)
+     - A faulted loading slot stops its load, which completes KEY_INVALID,
+       and gets no second zeroization. A slot with a zeroization requested
+       or running cannot take a load. A zeroization's end moves only a
+       ZEROIZING or faulted slot, and a load's end sets READY only from
+       LOADING.
+     - test ``ctxmgr_small_fault``, checker ``a_load_slot_loading``
+   * - 51
+     - With key setup's unused owner value the zeroize engine's fenced
+       last operation repeats, its fence count wraps and the fence queue
+       overflows.
+     - hang or key leak (fault only)
+     - The owner register is gone. The owner is decoded from the request
+       state, which uses all eight of its encodings, so it has no unused
+       value.
+     - tests ``keys_*``
+   * - 52
+     - A Fermat engine that faults while it issues has no fence in flight,
+       so a fault ending that waits for its fence never ends.
+     - hang (fault only)
+     - The engine keeps two bits beside its state, a fence in flight and
+       an operation on offer. In its unused state it ends with its fault
+       once nothing is on offer and no fence is out.
+     - test ``keys_fault_small`` (faults in the issue and in the wait
+       step), checker ``a_fermat_fault_drained``
+   * - 53
+     - A failed-product latch cleared when the verify ladder starts loses a
+       failed CRT product, and one not cleared when a job starts would fail
+       every later private job after a VERIFY_FAIL.
+     - minor (status), and a change to normal operation
+     - A separate fault bit is cleared as each job is taken. A failed done
+       is the verify verdict only in the VERIFY step, with one product
+       outstanding. Any other failed done stops the job's products, and the
+       job completes BUS_ERROR and writes nothing.
+     - test ``expctl_fault_small``, checkers of the controller
+   * - 54
+     - After a reconstruction fault during the result write, the final
+       stage's output queue keeps its words. The next conversion writes
+       them first and completes OK.
+     - data corruption, then hang (fault only)
+     - The drain empties the output queue and waits for its reads in
+       flight, and a key store sink also ends through the drain.
+     - test ``revconv_fault``
+   * - 55
+     - The write response overwrote the converter's error bit, so a
+       faulted write that got an OKAY response completed OK.
+     - data corruption (fault only)
+     - The response error is ORed into the error bit.
+     - test ``revconv_fault``
+   * - 56
+     - Zero data sent with strobes on overwrites the destination after
+       the words already written.
+     - minor
+     - The rest of the burst goes out with its strobes off.
+     - test ``revconv_fault``
+   * - 57
+     - Three more unused encodings ended without an error. An unused
+       ladder step finished the block, so a public job wrote a wrong result
+       with OK. An unused state of the forward converter reported its
+       conversion done. An unused reverse-conversion index finished a
+       private job OK without writing its result.
+     - data corruption (fault only)
+     - An unused ladder step sets the controller's fault bit, an unused
+       converter state sets the converter's error bit and ends through its
+       flush, and an unused conversion index ends the job BUS_ERROR.
+     - tests ``expctl_fault_small`` and ``fwdconv_fault``, checkers of the
+       controller and the forward converter
+   * - 58
+     - The unused state of key setup's wipe went idle without its done, so
+       a load or a private job's clear waited forever. The review also
+       read the sequencer's redundant script as having unused states, but
+       all 16 of its step values are used, and its copy's unused state
+       returns to idle without a write.
+     - hang (fault only)
+     - The wipe drops its slot hold and runs its request again, so its
+       done still means every word is zero. An unused kind of the blob fetch
+       writes nothing and the load ends KEY_INVALID at its field check.
+     - tests ``keys_fault_small`` and ``seq_small_fault``, checkers
+       ``a_wipe_state_named``, ``a_fetch_kind_named`` and the copy's state
+       assertion
+   * - 59
+     - A faulted sequencer slot left its drain once its short fences were
+       back, while the adder tree still held its results, so the slot's
+       next program took a late ``s_r`` or ``sigma`` and completed with a
+       wrong result.
+     - data corruption (fault only)
+     - The slot counts its tree results in flight. A faulted program leaves
+       the drain only when the count is zero and, if its ``s_r`` went out,
+       once its redundant word is written.
+     - test ``seq_small_fault``, the tree count assertions of the slot
+       checker
+   * - 60
+     - A private job ignored the error bit of its two scratch conversions,
+       and key setup that of its conversions from the key store, so a
+       converter fault there gave a partial value and the work ran on.
+     - minor (fault only, the verify check or the bank check would fail)
+     - The job completes BUS_ERROR after its clear, and the load completes
+       KEY_INVALID with its slot zeroized.
+     - tests ``expctl_fault_small`` and ``keys_fault_small``
