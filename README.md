@@ -151,6 +151,16 @@ every unit.
   after the load has finished. A checker assertion in every top-level
   run ties each product's bank, at its grant, at the sequencer's
   acceptance and while it runs, to the bank its job pinned at issue.
+- Every state machine that finds itself in an unused encoding, which
+  only an upset can cause, ends its work with the error that the
+  specification gives (Completion status). Six unit tests force each
+  unused encoding for one cycle in the middle of work and check the
+  ending, that nothing hangs, and that the next command runs correctly:
+  `ctxmgr_small_fault`, `keys_fault_small`, `seq_small_fault`,
+  `expctl_fault_small`, `fwdconv_fault` and `revconv_fault`. They run
+  with `+FAULT_INJECT`, which switches off only the checker assertions
+  that say normal operation never reaches these encodings. An upset from
+  one used encoding to another is not detected.
 - `scripts/gen_vectors.py` writes the keys, CRT parameters and PKCS#1
   v1.5 signatures in `dv/tests/cases/` with the cryptography package, for
   every size and for corner keys (N at the top of its size, e = 3, e =
@@ -487,14 +497,11 @@ feature not yet built.
   `doc/design_review.rst`). Reset, every key load and every private job
   clear their working vectors, redundant store entries and key store
   scratch words, a private job also clears the temporaries and redundant
-  script words of the three job slots, and the job slots' script words
-  are cleared before READY. The lanes' per-slot accumulators and
+  script words of the three job slots, and the script words of all four
+  sequencer slots are cleared before READY. The lanes' per-slot accumulators and
   constant registers and the internal RAMs of both converters (digits of
   `a_q` and `h` after a private job) keep the last values until they are
-  overwritten. A reset in the middle of a private key load leaves the
-  service slot's script words (among them p or q modulo 2^32) until the
-  next load ends, because only a load's own clear scrubs that slot. No
-  port reads any of them.
+  overwritten. No port reads any of them.
 - A private job's clear takes the three job slots in a fixed order, each
   after the product it is running, so under load its completion can
   wait for up to three products of other contexts. A held slot's zero
@@ -550,20 +557,6 @@ feature not yet built.
   (large build, test `top_large_crt_timing`, measured before it moved to
   `make test-long`) than one that fails it, for the final conversion and
   write. This shows only the outcome, which the status reports anyway.
-- Some unused state encodings, which only a fault (an upset) can reach,
-  are not yet handled safely. A command entry of the context manager in
-  its unused phase never completes, a job slot of the lane arbiter in its
-  unused state never reports its product done, and key setup's unused
-  owner value stops routing a load's operations, so each of these hangs
-  its work. A reconstruction fault while the reverse converter writes its
-  result leaves the converter waiting. A sequencer slot that finds itself
-  in an unused step ends its product as failed, but only the fail bit of
-  a VERIFY product is read, so an RSA_PUBLIC job would complete OK with a
-  wrong result, and key setup does not see the service slot's fail bit. A
-  bank slot in an unused encoding is zeroized, and if that slot was
-  being loaded the load end can still set it READY with the zeroization
-  pending, so a later job could see its key cleared under it. A fault in
-  the table build leaves READY at 0 until the next reset.
 - Review findings not yet folded: `sjp_exp_products.v` (709 lines) is not
   split, the converter front ends of the exponentiation controller are
   not yet one module, and the key setup and controller benches do not
