@@ -186,10 +186,10 @@ module tb_sjp_top;
     return count;
   endfunction
 
-  // Non-zero m_r script registers of one slot
-  function automatic int script_nonzero(int slot);
-    logic [31:0] registers[10];
-    int count = 0;
+  localparam int SCRIPT_REGISTERS = 10;
+
+  // The m_r script registers of one slot, in the order of script_register_name
+  function automatic void script_registers(int slot, output logic [31:0] registers[SCRIPT_REGISTERS]);
     case (slot)
       0: registers = '{dut.u_seq.u_redundant.g_slot[0].rc_x, dut.u_seq.u_redundant.g_slot[0].rc_y,
                        dut.u_seq.u_redundant.g_slot[0].rc_x2, dut.u_seq.u_redundant.g_slot[0].rc_y2,
@@ -213,6 +213,20 @@ module tb_sjp_top;
                     dut.u_seq.u_redundant.g_slot[3].rc_s, dut.u_seq.u_redundant.g_slot[3].rc_sigma,
                     dut.u_seq.u_redundant.g_slot[3].rc_z, dut.u_seq.u_redundant.g_slot[3].rc_q};
     endcase
+  endfunction
+
+  function automatic string script_register_name(int index);
+    string names[SCRIPT_REGISTERS] = '{
+        "rc_x", "rc_y", "rc_x2", "rc_y2", "rc_n", "rc_h", "rc_s", "rc_sigma", "rc_z", "rc_q"
+    };
+    return names[index];
+  endfunction
+
+  // Non-zero m_r script registers of one slot
+  function automatic int script_nonzero(int slot);
+    logic [31:0] registers[SCRIPT_REGISTERS];
+    int count = 0;
+    script_registers(slot, registers);
     foreach (registers[i]) if (registers[i] !== '0) count++;
     return count;
   endfunction
@@ -390,6 +404,8 @@ module tb_sjp_top;
       "slot_residue_endings": test_slot_residue_endings();
       "private_neighbour": test_private_neighbour();
       "reset_residues": test_reset_residues();
+      "reset_mid_load": test_reset_mid_load();
+      "clear_beside_load": test_clear_beside_load();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     env.sb.report_left();
