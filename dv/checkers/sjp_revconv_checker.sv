@@ -37,7 +37,9 @@ module sjp_revconv_checker #(
     reduce_valid,
     reduce_negative,
     rec_out_valid,
-    rec_fault
+    rec_fault,
+    ram_clearing,
+    ram_clear_collision
 );
 
   `include "sjp_params.vh"
@@ -76,6 +78,8 @@ module sjp_revconv_checker #(
   input logic reduce_negative;
   input logic rec_out_valid;
   input logic rec_fault;
+  input logic ram_clearing;
+  input logic ram_clear_collision;
 
   // request handshakes hold their payload
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -156,6 +160,15 @@ module sjp_revconv_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n) rc_done |-> !rec_out_valid)
   else $error("result words left in the output FIFO at done");
+
+  // RAM clears
+  // The zeroing of the internal RAMs ends before done, and never takes the
+  // write port of a RAM in a cycle when it carries data.
+  assert property (@(posedge clk) disable iff (!rst_n) rc_done |-> !ram_clearing)
+  else $error("done while an internal RAM is still being cleared");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_clear_collision)
+  else $error("RAM clear in the same cycle as a data write");
 
   // key store results
   // A sink request writes its words in order from its address, each exactly
@@ -255,5 +268,11 @@ bind sjp_revconv sjp_revconv_checker #(
     .reduce_valid(u_recon.u_final.final_valid_g7 && u_recon.u_final.final_tail_g7),
     .reduce_negative(u_recon.u_final.final_low_borrow[9]),
     .rec_out_valid(rc_rec_out_valid),
-    .rec_fault(u_recon.rec_fault || u_recon.rec_state == 3'd7 || rc_faulted)
+    .rec_fault(u_recon.rec_fault || u_recon.rec_state == 3'd7 || rc_faulted),
+    .ram_clearing(u_mrc.mrc_state_clearing || u_recon.value_clearing),
+    .ram_clear_collision((u_mrc.mrc_digit_write && u_mrc.mrc_digit_zero) ||
+                         ((u_mrc.mrc_load_valid || u_mrc.mrc_state_update) &&
+                          u_mrc.mrc_state_clear) || (u_recon.r_wr_en && u_recon.value_zero) ||
+                         (u_recon.u_final.b_wr_en &&
+                          (u_recon.u_final.out_clear || u_recon.u_final.b_sweep)))
 );

@@ -5,7 +5,9 @@
 // before the write request stops every step and waits for the pipelines to
 // drain, and an abort after it sends the remaining beats without strobes.
 // A fault of the reconstruction while we write ends the same way, with the
-// error bit set, and a result for the key store stops at the fault.
+// error bit set, and a result for the key store stops at the fault. Every
+// internal RAM word is zeroed after its last read, and the drain zeroes the
+// RAMs of an aborted or faulted conversion, so no private value stays behind.
 // For the private operation a request can instead write its words into the
 // key store, which no abort stops, and can skip the reduction.
 module sjp_revconv #(
@@ -154,6 +156,21 @@ module sjp_revconv #(
   wire rc_store_accept = rc_store_valid && rc_ks_req_ready;
   wire rc_write_fault = rc_rec_fault || rc_faulted;
 
+  // drain sweep
+  // An aborted or faulted conversion may leave private words anywhere in the
+  // internal RAMs, so once the pipelines are empty the drain zeroes the first
+  // k entries of each before it ends.
+  reg [CH_W-1:0] rc_sweep;
+  wire rc_drained = !rc_mrc_busy && !rc_rec_busy && !rc_rd_valid &&
+      (rc_read_issued == rc_read_received);
+  wire rc_sweep_en = (rc_state == ST_DRAIN) && rc_drained && (rc_sweep != rc_k);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rc_sweep <= {CH_W{1'b0}};
+    else if (rc_state != ST_DRAIN) rc_sweep <= {CH_W{1'b0}};
+    else if (rc_sweep_en) rc_sweep <= rc_sweep + 1'b1;
+  end
+
   // channel count of the class
   wire [CH_W-1:0] rc_req_channels = ({{(CH_W - CLASS_W) {1'b0}}, rc_req_class} << LANE_BITS) + 1'b1;
   wire [WADDR_W-1:0] rc_req_vec_base = {{(WADDR_W - VEC_W) {1'b0}}, rc_req_vec} *
@@ -300,8 +317,7 @@ module sjp_revconv #(
         end
         // Words of a faulted result left in the output FIFO are dropped here.
         ST_DRAIN: begin
-          if (!rc_mrc_busy && !rc_rec_busy && !rc_rd_valid && (rc_read_issued == rc_read_received))
-            rc_state <= ST_DONE;
+          if (rc_drained && (rc_sweep == rc_k)) rc_state <= ST_DONE;
         end
         default: begin
           rc_done  <= 1'b1;
@@ -369,6 +385,8 @@ module sjp_revconv #(
                  (rc_load_channel == rc_k - 1'b1)),
       .mrc_channels(rc_k),
       .mrc_abort(rc_stopping || (rc_state == ST_DRAIN)),
+      .mrc_sweep_en(rc_sweep_en),
+      .mrc_sweep_addr(rc_sweep[CA_W-1:0]),
       .mrc_busy(rc_mrc_busy),
       .mrc_done(rc_mrc_done),
       .mrc_digit_rd_en(rc_digit_rd_en),
@@ -390,6 +408,8 @@ module sjp_revconv #(
       .rec_build_start((rc_state == ST_DIGITS) && !rc_stopping && rc_mrc_done),
       .rec_channels(rc_k),
       .rec_abort(rc_stopping || (rc_state == ST_DRAIN)),
+      .rec_sweep_en(rc_sweep_en),
+      .rec_sweep_addr(rc_sweep),
       .rec_busy(rc_rec_busy),
       .rec_result_ready(rc_rec_result_ready),
       .rec_fault(rc_rec_fault),

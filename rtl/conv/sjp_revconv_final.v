@@ -17,6 +17,8 @@ module sjp_revconv_final #(
     fin_exact,
     fin_pass,
     fin_abort,
+    fin_sweep_en,
+    fin_sweep_addr,
     fin_rsp_valid,
     fin_rsp_all,
     fin_n_data,
@@ -38,6 +40,7 @@ module sjp_revconv_final #(
   `include "sjp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam CH_W = 8;
   localparam DWORD = 64;
   localparam R_DEPTH = (K_MAX + 1) / 2;
   localparam R_ADDR_W = $clog2(R_DEPTH);
@@ -53,6 +56,8 @@ module sjp_revconv_final #(
   input fin_exact;
   input fin_pass;
   input fin_abort;
+  input fin_sweep_en;
+  input [CH_W-1:0] fin_sweep_addr;
   input fin_rsp_valid;
   input fin_rsp_all;
   input [DWORD-1:0] fin_n_data;
@@ -122,6 +127,19 @@ module sjp_revconv_final #(
   reg [2*DWORD-1:0] b_wr_data;
   wire [2*DWORD-1:0] b_rd_data;
 
+  // Each word is zeroed in the cycle after the output reads it, and the sweep
+  // of an aborted conversion zeroes the rest.
+  reg out_clear;
+  reg [B_ADDR_W-1:0] out_clear_addr;
+  wire b_sweep = fin_sweep_en && (fin_sweep_addr < OPERAND_WORDS[CH_W-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_clear <= 1'b0;
+    else out_clear <= out_issue;
+  end
+
+  always @(posedge clk) out_clear_addr <= out_issued[B_ADDR_W-1:0];
+
   sjp_ram_1r1w #(
       .LANES(LANES),
       .CONTEXTS(CONTEXTS),
@@ -131,9 +149,9 @@ module sjp_revconv_final #(
       .ADDRESS_BITS(B_ADDR_W)
   ) u_result_ram (
       .clk(clk),
-      .wr_en(b_wr_en),
-      .wr_addr(b_wr_addr),
-      .wr_data(b_wr_data),
+      .wr_en(b_wr_en || out_clear || b_sweep),
+      .wr_addr(b_wr_en ? b_wr_addr : b_sweep ? fin_sweep_addr[B_ADDR_W-1:0] : out_clear_addr),
+      .wr_data(b_wr_en ? b_wr_data : {(2 * DWORD) {1'b0}}),
       .rd_en(out_issue),
       .rd_addr(out_issued[B_ADDR_W-1:0]),
       .rd_data(b_rd_data)

@@ -17,6 +17,8 @@ module sjp_revconv_mrc #(
     mrc_start,
     mrc_channels,
     mrc_abort,
+    mrc_sweep_en,
+    mrc_sweep_addr,
     mrc_busy,
     mrc_done,
     mrc_digit_rd_en,
@@ -45,6 +47,8 @@ module sjp_revconv_mrc #(
   input mrc_start;
   input [CH_W-1:0] mrc_channels;
   input mrc_abort;
+  input mrc_sweep_en;
+  input [CA_W-1:0] mrc_sweep_addr;
   output mrc_busy;
   output reg mrc_done;
   input mrc_digit_rd_en;
@@ -237,12 +241,43 @@ module sjp_revconv_mrc #(
   reg [WORD-1:0] mrc_result_s16;
   reg [WORD-1:0] mrc_q_s16;
 
+  // RAM clears
+  // A digit is zeroed in the cycle after the reconstruction reads it, and the
+  // state RAM by a counter once the last round is done, while both write
+  // ports are otherwise idle. The sweep of an aborted conversion zeroes both.
+  reg mrc_state_clearing;
+  reg [CH_W-1:0] mrc_state_clear_addr;
+  reg mrc_digit_clear;
+  reg [CA_W-1:0] mrc_digit_clear_addr;
+  wire mrc_state_clear = mrc_state_clearing || mrc_sweep_en;
+  wire mrc_digit_zero = mrc_digit_clear || mrc_sweep_en;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mrc_state_clearing <= 1'b0;
+      mrc_digit_clear <= 1'b0;
+    end else begin
+      mrc_digit_clear <= mrc_digit_rd_en;
+      if (mrc_abort || (mrc_state_clear_addr == mrc_k - 1'b1)) mrc_state_clearing <= 1'b0;
+      if (mrc_round_end && mrc_last_digit) mrc_state_clearing <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    mrc_digit_clear_addr <= mrc_digit_rd_addr;
+    if (mrc_round_end && mrc_last_digit) mrc_state_clear_addr <= {CH_W{1'b0}};
+    else if (mrc_state_clearing) mrc_state_clear_addr <= mrc_state_clear_addr + 1'b1;
+  end
+
   // state RAM: {y_j, Q_j} per channel
   wire [2*WORD-1:0] mrc_state_rd_data;
-  wire mrc_state_wr_en = mrc_load_valid || (mrc_valid_s16 && !mrc_is_digit_s16);
-  wire [CA_W-1:0] mrc_state_wr_addr = mrc_load_valid ? mrc_load_channel[CA_W-1:0] : mrc_j_s16;
+  wire mrc_state_update = mrc_valid_s16 && !mrc_is_digit_s16;
+  wire mrc_state_wr_en = mrc_load_valid || mrc_state_update || mrc_state_clear;
+  wire [CA_W-1:0] mrc_state_wr_addr = mrc_load_valid ? mrc_load_channel[CA_W-1:0] :
+      mrc_state_update ? mrc_j_s16 : mrc_sweep_en ? mrc_sweep_addr :
+      mrc_state_clear_addr[CA_W-1:0];
   wire [2*WORD-1:0] mrc_state_wr_data = mrc_load_valid ? {mrc_load_data, {WORD{1'b0}}} :
-      {mrc_result_s16, mrc_q_s16};
+      mrc_state_update ? {mrc_result_s16, mrc_q_s16} : {(2 * WORD) {1'b0}};
 
   sjp_ram_1r1w #(
       .LANES(LANES),
@@ -262,6 +297,8 @@ module sjp_revconv_mrc #(
   );
 
   // digit RAM
+  wire mrc_digit_write = mrc_valid_s16 && mrc_is_digit_s16;
+
   sjp_ram_1r1w #(
       .LANES(LANES),
       .CONTEXTS(CONTEXTS),
@@ -271,9 +308,9 @@ module sjp_revconv_mrc #(
       .ADDRESS_BITS(CA_W)
   ) u_digit_ram (
       .clk(clk),
-      .wr_en(mrc_valid_s16 && mrc_is_digit_s16),
-      .wr_addr(mrc_j_s16),
-      .wr_data(mrc_result_s16),
+      .wr_en(mrc_digit_write || mrc_digit_zero),
+      .wr_addr(mrc_digit_write ? mrc_j_s16 : mrc_sweep_en ? mrc_sweep_addr : mrc_digit_clear_addr),
+      .wr_data(mrc_digit_write ? mrc_result_s16 : {WORD{1'b0}}),
       .rd_en(mrc_digit_rd_en),
       .rd_addr(mrc_digit_rd_addr),
       .rd_data(mrc_digit_rd_data)
@@ -394,7 +431,7 @@ module sjp_revconv_mrc #(
     end
   end
 
-  assign mrc_busy = mrc_active || mrc_valid_s1 || mrc_valid_s2 || mrc_valid_s3 || mrc_valid_s4 ||
+  assign mrc_busy = mrc_active || mrc_state_clearing || mrc_valid_s1 || mrc_valid_s2 || mrc_valid_s3 || mrc_valid_s4 ||
       mrc_valid_s5 || mrc_valid_s6 || mrc_valid_s7 || mrc_valid_s8 || mrc_valid_s9 ||
       mrc_valid_s10 || mrc_valid_s11 || mrc_valid_s12 || mrc_valid_s13 || mrc_valid_s14 ||
       mrc_valid_s15 || mrc_valid_s16;

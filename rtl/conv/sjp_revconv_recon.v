@@ -19,6 +19,8 @@ module sjp_revconv_recon #(
     rec_build_start,
     rec_channels,
     rec_abort,
+    rec_sweep_en,
+    rec_sweep_addr,
     rec_busy,
     rec_result_ready,
     rec_fault,
@@ -76,6 +78,8 @@ module sjp_revconv_recon #(
   input rec_build_start;
   input [CH_W-1:0] rec_channels;
   input rec_abort;
+  input rec_sweep_en;
+  input [CH_W-1:0] rec_sweep_addr;
   output rec_busy;
   output rec_result_ready;
   output reg rec_fault;
@@ -229,6 +233,20 @@ module sjp_revconv_recon #(
   reg r_wr_en;
   reg [R_ADDR_W-1:0] r_wr_addr;
   reg [DWORD-1:0] r_wr_data;
+
+  // value RAM clear
+  // The final pass reads the words of X up to w once each, in order, and each
+  // is zeroed in the next cycle. The words above w, which only the quotient
+  // estimate may read, are zeroed in the cycles between, and the output gives
+  // them time to finish.
+  reg value_follow;
+  reg [R_ADDR_W-1:0] value_follow_addr;
+  reg value_clearing;
+  reg [CH_W-1:0] value_clear_addr;
+  wire value_top_clear = value_clearing && !value_follow && !rec_abort &&
+      (value_clear_addr < horner_present);
+  wire value_sweep = rec_sweep_en && (rec_sweep_addr < R_DEPTH[CH_W-1:0]);
+  wire value_zero = value_follow || value_top_clear || value_sweep;
   wire r_rd_en = horner_issue || ((rec_state == ST_TOP_READ) && (top_read_count < 2'd2)) ||
       final_read_en;
   wire [R_ADDR_W-1:0] r_rd_addr = (rec_state == ST_HORNER) ? horner_cycle[R_ADDR_W-1:0] :
@@ -244,13 +262,34 @@ module sjp_revconv_recon #(
       .ADDRESS_BITS(R_ADDR_W)
   ) u_value_ram (
       .clk(clk),
-      .wr_en(r_wr_en),
-      .wr_addr(r_wr_addr),
-      .wr_data(r_wr_data),
+      .wr_en(r_wr_en || value_zero),
+      .wr_addr(r_wr_en ? r_wr_addr : value_sweep ? rec_sweep_addr[R_ADDR_W-1:0] :
+               value_follow ? value_follow_addr : value_clear_addr[R_ADDR_W-1:0]),
+      .wr_data(r_wr_en ? r_wr_data : {DWORD{1'b0}}),
       .rd_en(r_rd_en),
       .rd_addr(r_rd_addr),
       .rd_data(rec_r_rd_data)
   );
+
+  wire final_start = !rec_abort && (((rec_state == ST_DIVIDE) && (divide_count == 4'd0)) ||
+      (rec_settled && rec_exact_mode));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      value_follow   <= 1'b0;
+      value_clearing <= 1'b0;
+    end else begin
+      value_follow <= final_read_en && !rec_abort;
+      if (rec_abort || (value_clear_addr >= horner_present)) value_clearing <= 1'b0;
+      if (final_start) value_clearing <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    value_follow_addr <= final_read_addr;
+    if (final_start) value_clear_addr <= {1'b0, rec_w} + 1'b1;
+    else if (value_top_clear) value_clear_addr <= value_clear_addr + 1'b1;
+  end
 
   assign rec_digit_rd_en   = horner_issue && (horner_cycle == {CH_W{1'b0}});
   assign rec_digit_rd_addr = horner_channel[CA_W-1:0];
@@ -530,11 +569,12 @@ module sjp_revconv_recon #(
       .rst_n(rst_n),
       .fin_words(rec_w),
       .fin_quotient(divide_quotient),
-      .fin_clear(!rec_abort && (((rec_state == ST_DIVIDE) && (divide_count == 4'd0)) ||
-                 (rec_settled && rec_exact_mode))),
+      .fin_clear(final_start),
       .fin_exact(rec_exact_mode),
       .fin_pass(rec_state == ST_FINAL),
       .fin_abort(rec_abort),
+      .fin_sweep_en(rec_sweep_en),
+      .fin_sweep_addr(rec_sweep_addr),
       .fin_rsp_valid(rec_ks_rsp_valid || rec_exact_tick),
       .fin_rsp_all(rec_ks_received == {1'b0, rec_w}),
       .fin_n_data(rec_ks_rsp_data),

@@ -277,6 +277,62 @@ module tb_sjp_revconv;
     return remainder;
   endfunction
 
+  // internal RAMs
+  // After every conversion each word must be zero, or as it was when reset
+  // last ended, because a reset in mid-conversion leaves the RAMs as they are
+  // and their power-up contents are random.
+  localparam int ValueDepth = (K_MAX + 1) / 2;
+  logic [31:0] digit_base[K_MAX];
+  logic [63:0] state_base[K_MAX];
+  logic [63:0] value_base[ValueDepth];
+  logic [127:0] result_base[OPERAND_WORDS];
+  int dirty_conversions = 0;
+
+  always @(posedge rst_n) begin
+    for (int entry = 0; entry < K_MAX; entry++) begin
+      digit_base[entry] = dut.u_mrc.u_digit_ram.g_model.ram_array[entry];
+      state_base[entry] = dut.u_mrc.u_state_ram.g_model.ram_array[entry];
+    end
+    for (int entry = 0; entry < ValueDepth; entry++)
+      value_base[entry] = dut.u_recon.u_value_ram.g_model.ram_array[entry];
+    for (int entry = 0; entry < OPERAND_WORDS; entry++)
+      result_base[entry] = dut.u_recon.u_final.u_result_ram.g_model.ram_array[entry];
+  end
+
+  function automatic string ram_residue();
+    logic [127:0] word;
+    for (int entry = 0; entry < K_MAX; entry++) begin
+      word = 128'(dut.u_mrc.u_digit_ram.g_model.ram_array[entry]);
+      if (word != 0 && word != 128'(digit_base[entry]))
+        return $sformatf("digit RAM entry %0d left %h", entry, word);
+      word = 128'(dut.u_mrc.u_state_ram.g_model.ram_array[entry]);
+      if (word != 0 && word != 128'(state_base[entry]))
+        return $sformatf("state RAM entry %0d left %h", entry, word);
+    end
+    for (int entry = 0; entry < ValueDepth; entry++) begin
+      word = 128'(dut.u_recon.u_value_ram.g_model.ram_array[entry]);
+      if (word != 0 && word != 128'(value_base[entry]))
+        return $sformatf("value RAM entry %0d left %h", entry, word);
+    end
+    for (int entry = 0; entry < OPERAND_WORDS; entry++) begin
+      word = dut.u_recon.u_final.u_result_ram.g_model.ram_array[entry];
+      if (word != 0 && word != result_base[entry])
+        return $sformatf("result RAM entry %0d left %h", entry, word);
+    end
+    return "";
+  endfunction
+
+  // every done, back-to-back ones included
+  always @(negedge clk) begin
+    if (rst_n && rc_done) begin
+      automatic string residue = ram_residue();
+      if (residue != "") begin
+        dirty_conversions++;
+        $display("%0d: %s", cycle, residue);
+      end
+    end
+  end
+
   int request_accepts = 0;
   int done_count = 0;
   always @(posedge clk) begin
@@ -370,6 +426,7 @@ module tb_sjp_revconv;
     int accepts_before;
     longint offered;
     int limit = ChannelLimit * k * k;
+    string residue;
 
     for (int lane = 0; lane < LANES; lane++)
       for (int address = 0; address < WRAM_DEPTH; address++) wram[lane][address] = $urandom;
@@ -475,6 +532,7 @@ module tb_sjp_revconv;
     join
     measured_cycles = cycle - start_cycle;
     rc_abort <= 1'b0;
+    residue = reset_seen ? "" : ram_residue();
 
     // after a reset the next request goes out in the first cycle
     if (abort_mode == 3 || abort_mode == 4) begin
@@ -554,6 +612,10 @@ module tb_sjp_revconv;
         errors++;
         reason = "bus error flag";
       end
+    end
+    if (errors == 0 && residue != "") begin
+      errors++;
+      reason = residue;
     end
     if (errors == 0) passed++;
     else begin
@@ -645,6 +707,7 @@ module tb_sjp_revconv;
     int store_words = 0;
     int accepts_before;
     int done_before;
+    int dirty_before = dirty_conversions;
     longint start_cycle = cycle;
 
     for (int lane = 0; lane < LANES; lane++)
@@ -744,6 +807,8 @@ module tb_sjp_revconv;
       for (int address = 0; address < KS_DEPTH; address++)
       if (key_store[address] !== snapshot[address])
         reason = "key store written outside the results";
+      if (dirty_conversions != dirty_before)
+        reason = $sformatf("%0d conversions left words in the RAMs", dirty_conversions - dirty_before);
     end
     if (reason == "") passed++;
     else begin
