@@ -365,9 +365,19 @@ module sjp_revconv_final #(
   wire [DWORD-1:0] out_word = final_select_high ? b_rd_data[DWORD-1:0] : b_rd_data[2*DWORD-1:DWORD];
   integer entry;
 
+  // An entry is zeroed in the cycle after it is taken, so no word of a result
+  // stays in the FIFO.
+  reg [OUT_DEPTH-1:0] out_zero;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_zero <= {OUT_DEPTH{1'b0}};
+    else out_zero <= {{(OUT_DEPTH - 1) {1'b0}}, out_pop} << out_head;
+  end
+
   always @(posedge clk) begin
     for (entry = 0; entry < OUT_DEPTH; entry = entry + 1) begin
       if (out_write_s2[entry]) out_fifo[entry] <= out_word;
+      else if (out_zero[entry]) out_fifo[entry] <= {DWORD{1'b0}};
     end
   end
 

@@ -278,14 +278,15 @@ module tb_sjp_revconv;
   endfunction
 
   // internal RAMs
-  // After every conversion each word must be zero, or as it was when reset
-  // last ended, because a reset in mid-conversion leaves the RAMs as they are
-  // and their power-up contents are random.
+  // After every conversion each word of them and of the output FIFO must be
+  // zero, or as it was when reset last ended, because a reset in mid-conversion
+  // leaves them as they are and their power-up contents are random.
   localparam int ValueDepth = (K_MAX + 1) / 2;
   logic [31:0] digit_base[K_MAX];
   logic [63:0] state_base[K_MAX];
   logic [63:0] value_base[ValueDepth];
   logic [127:0] result_base[OPERAND_WORDS];
+  logic [63:0] fifo_base[4];
   int dirty_conversions = 0;
 
   always @(posedge rst_n) begin
@@ -297,6 +298,7 @@ module tb_sjp_revconv;
       value_base[entry] = dut.u_recon.u_value_ram.g_model.ram_array[entry];
     for (int entry = 0; entry < OPERAND_WORDS; entry++)
       result_base[entry] = dut.u_recon.u_final.u_result_ram.g_model.ram_array[entry];
+    for (int entry = 0; entry < 4; entry++) fifo_base[entry] = dut.u_recon.u_final.out_fifo[entry];
   end
 
   function automatic string ram_residue();
@@ -318,6 +320,11 @@ module tb_sjp_revconv;
       word = dut.u_recon.u_final.u_result_ram.g_model.ram_array[entry];
       if (word != 0 && word != result_base[entry])
         return $sformatf("result RAM entry %0d left %h", entry, word);
+    end
+    for (int entry = 0; entry < 4; entry++) begin
+      word = 128'(dut.u_recon.u_final.out_fifo[entry]);
+      if (word != 0 && word != 128'(fifo_base[entry]))
+        return $sformatf("output FIFO entry %0d left %h", entry, word);
     end
     return "";
   endfunction
