@@ -945,7 +945,8 @@ module tb_sjp_expctl;
         return;
       end
       scratch_ok = (job.wipes == 0) ?
-          scratch_clear(job.ctx) : (job.scratch_clear_at_wipe || job.forced != FORCE_NONE);
+          scratch_clear(job.ctx) :
+          (job.scratch_clear_at_wipe || job.forced != FORCE_NONE || job.rc_scratch_error_at >= 0);
       if (!scratch_ok) begin
         error($sformatf("%s: scratch area not clear", tag));
         return;
