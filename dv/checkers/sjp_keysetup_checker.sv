@@ -24,6 +24,7 @@ module sjp_keysetup_checker #(
     input logic svc_prg_valid,
     input logic svc_prg_ready,
     input logic [63:0] svc_prg_desc,
+    input logic svc_prg_done,
     input logic ks_rs_valid,
     input logic ks_rs_ready,
     input logic [15:0] ks_rs_addr,
@@ -362,9 +363,13 @@ module sjp_keysetup_checker #(
   a_scrub_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       !ready && !$past(!rst_n) |-> slot_scrub[SLOTS-1:0] == '1);
-  // the sequencer takes no raw op while the service slot runs a program
+  // The sequencer takes no raw op while the service slot runs a program, so
+  // none lands between the terms of a program's sum in accumulator ACCS - 1.
+  // The slot is idle again in the cycle of its done pulse, while the load's
+  // pending flag clears only at the next edge, so that cycle is not running.
+  wire service_program_running = load_prg_pending && !svc_prg_done;
   a_wipe_quiet_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) wipe_accept |-> !load_prg_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) wipe_accept |-> !service_program_running);
   a_wipe_ks_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_ks_valid && port_ks_valid && !ks_req_valid |->
@@ -418,6 +423,9 @@ module sjp_keysetup_checker #(
   // cover points
   c_wipe_beside_load :
   cover property (@(posedge clk) disable iff (!rst_n) wipe_accept && owner == OWNER_LOAD);
+  c_wipe_at_program_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wipe_accept && load_prg_pending && svc_prg_done);
   c_wipe_slot_waits :
   cover property (@(posedge clk) disable iff (!rst_n)
       job_hold_request != '0 && job_hold_grant == '0);
@@ -460,6 +468,7 @@ bind sjp_keysetup sjp_keysetup_checker #(
     .svc_prg_valid(svc_prg_valid),
     .svc_prg_ready(svc_prg_ready),
     .svc_prg_desc(64'(svc_prg_desc)),
+    .svc_prg_done(svc_prg_done),
     .ks_rs_valid(zero_rs_busy || load_rs),
     .ks_rs_ready(ks_rs_ready),
     .ks_rs_addr(16'(ks_rs_addr)),

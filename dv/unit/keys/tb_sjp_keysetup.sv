@@ -880,6 +880,13 @@ module tb_sjp_keysetup;
     return d;
   endfunction
 
+  // wipe ops the sequencer takes in the cycle a program of the load ends
+  int wipe_at_program_end = 0;
+  always @(posedge clk)
+    if (dut.svc_op_valid && dut.svc_op_ready && dut.issuer == 2'd2 &&
+        dut.load_engine.prg_pending && dut.svc_prg_done)
+      wipe_at_program_end <= wipe_at_program_end + 1;
+
   // Lane arbiter stand-in for the wipe's hold: a slot is held only once its
   // product is done, and takes no product while it is asked for or held.
   logic [JOB_SLOTS-1:0] job_in_use = '0;
@@ -1696,6 +1703,8 @@ module tb_sjp_keysetup;
     bit [2:0] status;
     int cycles;
     int private_1024_cycles;
+    bit load_over;
+    int ends_before;
 
     // good keys of every size
     for (int size = 1024; size <= MAX_BITS; size *= 2) begin
@@ -1734,6 +1743,29 @@ module tb_sjp_keysetup;
     check(status == ST_OK, $sformatf("private load beside jobs status %0d", status));
     check_private_bank(4, key);
     repeat (500) @(negedge clk);
+
+    // A job's wipe, run over and over beside a private load, meets the end of
+    // the load's products, where the service slot takes raw ops again.
+    ends_before = wipe_at_program_end;
+    load_over = 1'b0;
+    fork
+      begin
+        run_private_load(6, small_key, BLOB_PRIVATE, status, cycles);
+        load_over = 1'b1;
+      end
+      while (!load_over) begin
+        int wipe_cycles;
+        run_wipe(1, wipe_cycles);
+      end
+    join
+    $display("private load beside wipes: status %0d, %0d cycles, %0d wipe ops at a program end",
+             status, cycles, wipe_at_program_end - ends_before);
+    check(status == ST_OK, $sformatf("private load beside wipes: status %0d", status));
+    check(wipe_at_program_end > ends_before, "no wipe op taken as a program of the load ended");
+    check_private_bank(6, small_key);
+    check_context_wiped(1, "wipes beside a private load");
+    run_zero(6);
+    check_bank_zero(6, "zeroize after private load beside wipes");
 
     // faults, bus errors and aborts on a 1,024-bit key
     check_private_invalid(small_key);
