@@ -554,9 +554,12 @@ release needs no fence, and the wipe's closing fence covers the slots too.
 Under load the wipe waits for at most the product that each slot is
 running, and the other contexts lose one slot while its ``3·VEC_WORDS``
 zero writes go out. Those writes come last among the raw operations and
-wait while a service program runs, so a key load or a zeroization
-running at the same time keeps the held slot empty for as long as it
-takes, and the slots are taken in a fixed order, each after the product
+wait while a service program runs. The service slot counts as running
+from the cycle after its program is accepted to the cycle before its done
+pulse, so a zero write can be taken in the done cycle, when every
+operation of the program has issued and its sums are closed. A key load
+or a zeroization running at the same time keeps the held slot empty for
+as long as it takes, and the slots are taken in a fixed order, each after the product
 it is running. On an idle block the job slots' part adds about 100
 cycles to the completion of a private job in the large build and about
 180 in the small one.

@@ -410,7 +410,7 @@ and 41 the grant.
        partial sums (a 4,096-bit key uses all six).
      - data corruption
      - The zero writes use an accumulator that no raw engine of key setup uses, and the sequencer takes no raw operation while the service slot runs a program.
-     - checker ``a_wipe_quiet_slot`` (key setup), tests ``keys_private_large`` and ``top_large_perf_crt_key_setup_loaded``
+     - checker ``a_wipe_quiet_slot`` (key setup, which allows the zero write in the program's done cycle), tests ``keys_private_*`` (job clears beside a private load), ``top_*_clear_beside_load`` and ``top_large_perf_crt_key_setup_loaded``
    * - 35
      - A held job slot was still picked by the lane arbiter, so a
        product parked in it and its context got no other grant for the
