@@ -228,6 +228,9 @@ the block's specified figures.
 | busy context's product rate while another context's load and job are aborted, share of its unloaded rate | large | 0.99 or more | 0.5 | test `top_large_abort_neighbours` |
 | streaming context's product rate while another context runs 1,024-bit private jobs back to back, each clearing the job slots, share of its unloaded rate (worst job interval next to a clear) | large | 0.70 (0.78) | 0.5 | test `top_large_private_neighbour` |
 | the same | small | 0.80 (0.60) | 0.5 | test `top_small_private_neighbour` |
+| key setup of a 2,048-bit private key while two contexts sign 1,024-bit private jobs back to back, each clearing the job slots, worst | large | 11,940 | 25,000 | test `top_large_clear_beside_load` |
+| signing contexts' job rate beside those key loads, share of their rate alone | large | 0.75 | 0.5 | test `top_large_clear_beside_load` |
+| the same | small | 0.63 | 0.5 | test `top_small_clear_beside_load` |
 | key setup of a 2,048-bit private key, no other traffic | large | 7,867 | | test `keys_private_large` |
 | key setup of a 2,048-bit public key, no other traffic | large | 3,696 | | test `keys_large` |
 | clear of a private job's vectors and the job slots' temporaries, no other traffic | large | 235 | | test `keys_large` |
@@ -509,9 +512,11 @@ feature not yet built.
   service program runs, so during a key load or a zeroization the slot
   stays empty for that long and the other contexts run on two job slots.
   `keys_large` and `keys_small` measure the clear beside busy job slots
-  (762 and 2,391 cycles), and `private_neighbour` keeps the streaming
-  context at 0.70 (large) and 0.80 (small) of its unloaded rate, but no
-  test measures the clear beside a key load.
+  (762 and 2,391 cycles), `private_neighbour` keeps the streaming
+  context at 0.70 (large) and 0.80 (small) of its unloaded rate, and
+  `clear_beside_load` measures two signing contexts beside a context that
+  loads 2,048-bit private keys over and over (see Measured results), so
+  the cost is within the targets but not zero.
 - `.ci/run` does not fit two cores: it needs more than CI's 120-minute
   limit there, let alone 90 minutes. The clean-clone run of this tree
   with `JOBS=6` (on six cores shared with a layout run) spent 4,173
