@@ -501,10 +501,13 @@ feature not yet built.
   clear their working vectors, redundant store entries and key store
   scratch words, a private job also clears the temporaries and redundant
   script words of the three job slots, and the script words of all four
-  sequencer slots are cleared before READY. The lanes' per-slot accumulators and
-  constant registers and the internal RAMs of both converters (digits of
-  `a_q` and `h` after a private job) keep the last values until they are
-  overwritten. No port reads any of them.
+  sequencer slots are cleared before READY. The reverse converter leaves
+  its digit, state, value and result RAMs and its output queue zero after
+  every conversion (test `revconv_*`). Still kept until overwritten: the
+  lanes' per-slot accumulators and constant registers, the forward
+  converter's internal state, the reverse converter's pipeline and RAM
+  read registers, and the reverse converter's RAMs after a reset in the
+  middle of a conversion. No port reads any of them.
 - A private job's clear takes the three job slots in a fixed order, each
   after the product it is running, so under load its completion can
   wait for up to three products of other contexts. A held slot's zero
