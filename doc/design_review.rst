@@ -453,10 +453,13 @@ and 41 the grant.
      - A private job's clear now takes the job slots one at a time. The
        lane arbiter holds each slot empty once it is free, and the clear
        then overwrites the slot's three temporaries and its script words
-       with zeros. The converters' internal RAMs and the lanes'
-       accumulators and constant registers are still not cleared and are
-       listed in the README's known issues.
-     - tests ``top_*_slot_residues`` and ``keys_*`` (job slots after a clear), checkers ``a_wipe_slot_range``, ``a_hold_in_wipe`` and ``a_scrub_held_slot`` (key setup)
+       with zeros. The reverse converter zeroes each word of its digit,
+       state, value and result RAMs after its last use, at no cycle cost,
+       and an aborted or faulted conversion's drain zeroes them all. The
+       forward converter's state and the lanes' accumulators and constant
+       registers are still not cleared and are listed in the README's known
+       issues.
+     - tests ``top_*_slot_residues`` and ``keys_*`` (job slots after a clear), ``revconv_*`` (every RAM word zero after every conversion), checkers ``a_wipe_slot_range``, ``a_hold_in_wipe`` and ``a_scrub_held_slot`` (key setup)
    * - 40
      - With the grant registered, an abort at the edge of the pick could
        withdraw the request, and the slot would still offer the stale
