@@ -378,7 +378,7 @@ the rest. `PNR_UNITS` in the Makefile lists the runs of the plan, and
 | Part of the block | Copies | Layout run | Status |
 | --- | --- | --- | --- |
 | lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | not checked yet, see below |
-| host port | 1 | `sjp_host` | not run |
+| host port | 1 | `sjp_host` | laid out, see below |
 | AXI4 master | 1 | `sjp_axi_master` | laid out, see below |
 | key store | 1 | `sjp_keystore` | not run |
 | adder tree and check units of the lane array | 1 each | `sjp_lane_tree`, `sjp_lane_check` | not run |
@@ -401,12 +401,15 @@ placed blocks (the flow's hierarchical mode), which is not set up.
 | Module | Parameters | Cells | Core area | Utilization | Worst setup slack, slow | Worst hold slack, slow | Worst hold slack, fast | Router DRC violations | Measured by |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `sjp_axi_master` | LANES=32 CONTEXTS=16 MAX_BITS=4096 | 2,505 | 0.061 mm² | 55.6% | +2.219 ns | +0.323 ns | +0.185 ns | 0 | `make pnr PNR_UNITS=sjp_axi_master` |
+| `sjp_host` | LANES=32 CONTEXTS=16 MAX_BITS=4096 | 4,240 | 0.109 mm² | 56.5% | +2.475 ns | +0.361 ns | +0.182 ns | 0 | `make pnr PNR_UNITS=sjp_host` |
 
 Cells are the logic cells of the final layout, hold buffers included and
 fill and decap cells left out, and utilization is their area (with any
 macros) over the core area. The AXI4 master also meets setup at the fast
 corner (+3.257 ns), every net is routed, and both supply nets are
-connected. Its first run stopped in hold repair after clock-tree synthesis,
+connected. The host port passed on its first run (setup slack +5.184 ns
+at the fast corner), after hold repair had inserted 694 buffers for 481
+endpoints, and detailed routing reached no violation in six iterations. Its first run stopped in hold repair after clock-tree synthesis,
 because the resizer may add hold buffers for only 20 percent of a unit's
 cells. Every input port reaches its flip-flops with the SDC's 0.2 ns
 minimum input delay against a propagated clock, so a small unit needs more
