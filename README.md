@@ -97,9 +97,9 @@ come after it. `make synth`, `make pnr`, `make netlist` and `make
 test-long` are not part of CI.
 
 A clean-clone `.ci/run` of this tree with an empty HOME and `JOBS=6`
-took 4,176 s (70 minutes) on six cores that a layout run shared, and
-CI's own run of the previous submission took 2,553 s (43 minutes) on
-eight cores; it failed because a unit bench no longer built. It does not fit two cores (see Known issues).
+took 3,918 s (65 minutes) on six cores that two layout runs shared, and
+CI's own run of the previous submission took 2,423 s (40 minutes) on
+eight cores. It does not fit two cores (see Known issues).
 
 `make test-long` runs the tests of `dv/tests_long.list`. Each repeats a
 case that a CI test already shows, at a cost that CI on two cores
@@ -115,7 +115,7 @@ cannot carry. It has not been run on this tree.
 
 `dv/tests.list` names every test, and `make test` builds each with
 Verilator and runs it with assertions on, from random initial state, on a
-fixed seed, and writes its coverage data. The list has 133 tests, and all
+fixed seed, and writes its coverage data. The list has 143 tests, and all
 of them passed in the clean-clone `.ci/run` of this tree, with lint,
 elab, coverage, formal and mutants passing too. `dv/known_failures.list`
 is empty. The bound checkers in `dv/checkers/` hold the concurrent assertions of
@@ -180,16 +180,17 @@ every unit.
 - `make coverage` merges the data of every passing test and requires 90%
   of the line points and of the branch points of the RTL, after the
   exclusions in `dv/coverage_exclusions.list`, and every cover point in
-  the data and in `dv/testplan.rst` hit. The data of the 133 tests of
-  this tree's clean-clone run measured 98.8% of the line points and
-  98.8% of the branch points, and hit all 51 cover points.
+  the data and in `dv/testplan.rst` hit. The data of the 143 tests of
+  this tree's clean-clone run measured 98.9% of the line points and
+  98.8% of the branch points, and hit all 52 cover points.
 - `dv/mutants.tsv` lists 30 deliberate one-line faults, which
   `make mutants` applies to copies of the RTL and runs against their
-  tests. In the clean-clone run of this tree (321 s on six cores) it
+  tests. In the clean-clone run of this tree (389 s on six cores) it
   killed 28 rows and proved rows 2 and 22 equivalent with eqy, 22 on its
   moved line, and no row survived or is waived. Rows whose lines left the
   RTL were dropped over time and new rows drawn in their place with the
-  same script (rows 32 to 38). Rows 28 to 30, in the host
+  same script (rows 32 to 39, row 39 after row 17's line left the
+  reverse converter). Rows 28 to 30, in the host
   port, each ran a list of top-level tests and now run the one test that
   killed them in `make mutants` (`top_large_rsa_public_1024` and
   `top_large_registers`).
@@ -525,10 +526,10 @@ feature not yet built.
   the cost is within the targets but not zero.
 - `.ci/run` does not fit two cores: it needs more than CI's 120-minute
   limit there, let alone 90 minutes. The clean-clone run of this tree
-  with `JOBS=6` (on six cores shared with a layout run) spent 4,173
-  processor-seconds building the 18 models and 9,714 running the 133
-  tests, formal took 730 more and mutants up to 1,900 (321 s on six
-  cores), about 16,500 in all, so two cores need about 140 minutes. A 2-core
+  with `JOBS=6` (on six cores shared with two layout runs) spent 4,776
+  processor-seconds building the 18 models and 9,373 running the 143
+  tests, formal took about 670 more and mutants up to 2,300 (389 s on
+  six cores), about 17,000 in all, so two cores need about 145 minutes. A 2-core
   run (`taskset -c 6,7`, `JOBS=2`, empty HOME) of a tree from earlier in
   the same work took 57 minutes to build its models (4,358
   processor-seconds, before the runtime objects were shared) and had run
