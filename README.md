@@ -378,11 +378,11 @@ the rest. `PNR_UNITS` in the Makefile lists the runs of the plan, and
 
 | Part of the block | Copies | Layout run | Status |
 | --- | --- | --- | --- |
-| lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | not checked yet, see below |
+| lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | routed, not checked yet, see below |
 | host port | 1 | `sjp_host` | laid out, see below |
 | AXI4 master | 1 | `sjp_axi_master` | laid out, see below |
 | key store | 1 | `sjp_keystore` | not run |
-| adder tree and check units of the lane array | 1 each | `sjp_lane_tree`, `sjp_lane_check` | not run |
+| adder tree and check units of the lane array | 1 each | `sjp_lane_tree`, `sjp_lane_check` | `sjp_lane_check` in detailed routing, `sjp_lane_tree` not run |
 | job engine of the exponentiation controller | 16 | `sjp_exp_job` | not run |
 | sequencer | 1 | `sjp_seq` | not run |
 | reverse converter | 1 | `sjp_revconv` | not run |
@@ -392,8 +392,17 @@ the rest. `PNR_UNITS` in the Makefile lists the runs of the plan, and
 | logic around the repeated parts (operand RAM and control of the forward converter, arbiters of the exponentiation controller, pipeline registers of the lane array) and the top level's own logic | 1 each | none | not planned yet |
 
 The units marked "not run" are in the plan but have not been laid out,
-because each lane run took more than an hour to reach global routing on
-the two cores it gets here, and there was no time left for them.
+because a unit's run takes about an hour (the host port, 2,800 cells) to
+more than three hours (the lane) on the two to four shared cores it gets
+here, and there was no time left for them. The host port and the AXI4
+master were laid out on trees whose sources for them are the same as
+this tree's. The sequencer, the controller's job engine, the reverse
+converter, key setup and the context manager changed in this tree, so
+their layouts must be run on it. The check unit's first run is in
+detailed routing. After global routing its worst setup slack was
++0.003 ns, on an input path through the pick of the lowest delivering
+lane (a chain over 32 lanes), so its RTL may need that pick built as a
+tree.
 The logic around the repeated parts can only be laid out with the parts as
 placed blocks (the flow's hierarchical mode), which is not set up.
 
@@ -445,9 +454,16 @@ this tree) repaired hold after clock-tree synthesis with 2,928 buffers
 for 2,752 failing endpoints, finished global routing with no overflow on
 any layer and no setup violation, and repaired the 43 hold endpoints
 that failed on the global-routing parasitics with 52 more buffers. It
-was in the second iteration of detailed routing when this was written,
-with 20,886 violations left after the first, so it has no checked result
-either.
+was stopped in the second iteration of detailed routing. The lane's
+sources are the same in this tree, so a fifth run continued it from its
+global routing in the same work folder (`make pnr PNR_UNITS=sjp_lane`
+on four shared cores). Detailed routing took 17 iterations and about
+100 minutes to go from 20,886 violations to none, with 1,827 mm of wire
+and 219,995 vias. The flow's antenna check then found 51 violations and
+inserted 85 diodes, and the incremental routing that follows had 28
+violations left after its ninth iteration, at about five minutes an
+iteration, when this was written. So the lane still has no checked
+result, and no timing after detailed routing.
 
 ### Netlist simulation
 
