@@ -562,9 +562,12 @@ feature not yet built.
   `make test-long`, which has not been run on this tree. In CI they run
   at 1,024 to 2,048 bits in both builds, and N at the top of its size
   runs at every size.
-- `make pnr` has passed on one unit, the AXI4 master. The lane's fourth
-  run was still in detailed routing when this was written, and the other
-  units of the plan have not been laid out (see Layout).
+- `make pnr` has passed on two units, the AXI4 master and the host port.
+  The lane's fifth run had routed every net with no violation before the
+  antenna repair, and was still routing around the 85 diodes that the
+  repair inserted when this was written. The check unit's first run is
+  in detailed routing, and the other units of the plan have not been laid
+  out (see Layout). `make synth` has not been run on this tree.
 - The top-level test on the synthesized netlist (`make netlist`) takes
   about an hour on a loaded machine. Its Verilator part built in 30
   minutes (2,100 processor-seconds) and ran in 22 minutes, and the
