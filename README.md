@@ -342,7 +342,7 @@ on each side. The registered grant removes that path in the block.
 
 The netlist that `make netlist` simulates is the small build, synthesized
 the same way by `syn/synth.sh sjp_top small` (`make netlist` runs it when
-`build/syn` holds no netlist of the small build). On this tree that run
+`build/syn` holds no netlist of the small build). On commit d15fccd that run
 took 45 minutes on 2 cores, and the netlist measured 669,281 standard
 cells in 8.79 mm² and 71 SRAM macros in 13.83 mm², a worst setup slack of
 +2.390 ns at the slow corner, and a worst hold slack of -0.292 ns at the
@@ -450,7 +450,7 @@ was +0.70 ns and the worst hold slack +0.20 ns. Only the routed and
 checked result counts, and `make pnr` has not checked it yet.
 
 A fourth run (`make pnr PNR_UNITS=sjp_lane`, with the same settings, on
-this tree) repaired hold after clock-tree synthesis with 2,928 buffers
+commit dc192f8) repaired hold after clock-tree synthesis with 2,928 buffers
 for 2,752 failing endpoints, finished global routing with no overflow on
 any layer and no setup violation, and repaired the 43 hold endpoints
 that failed on the global-routing parasitics with 52 more buffers. It
