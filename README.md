@@ -477,6 +477,10 @@ other port into unknown data, so that unknowns in the netlist show up at
 the macro outputs. The large build's netlist, about three times as large,
 was not tried.
 
+The results below are for the netlist of commit d15fccd. The RTL has
+changed since (the fault endings and the converter's RAM clear), and
+`make netlist` has not been run on this tree.
+
 | Check | Simulator | Result, `make netlist` |
 | --- | --- | --- |
 | from unknown state, 16 cycles of reset, then 200 cycles with every input idle: irq and every AXI valid and ready output known in every cycle | Icarus | passed |
