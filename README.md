@@ -382,7 +382,7 @@ the rest. `PNR_UNITS` in the Makefile lists the runs of the plan, and
 | host port | 1 | `sjp_host` | laid out, see below |
 | AXI4 master | 1 | `sjp_axi_master` | laid out, see below |
 | key store | 1 | `sjp_keystore` | not run |
-| adder tree and check units of the lane array | 1 each | `sjp_lane_tree`, `sjp_lane_check` | `sjp_lane_check` in detailed routing, `sjp_lane_tree` not run |
+| adder tree and check units of the lane array | 1 each | `sjp_lane_tree`, `sjp_lane_check` | `sjp_lane_check` stopped in detailed routing, `sjp_lane_tree` not run |
 | job engine of the exponentiation controller | 16 | `sjp_exp_job` | not run |
 | sequencer | 1 | `sjp_seq` | not run |
 | reverse converter | 1 | `sjp_revconv` | not run |
@@ -398,8 +398,11 @@ here, and there was no time left for them. The host port and the AXI4
 master were laid out on trees whose sources for them are the same as
 this tree's. The sequencer, the controller's job engine, the reverse
 converter, key setup and the context manager changed in this tree, so
-their layouts must be run on it. The check unit's first run is in
-detailed routing. After global routing its worst setup slack was
+their layouts must be run on it. The check unit's first run was stopped
+in detailed routing, with 11,214 violations (nearly all Metal2 shorts and
+spacing) after its second iteration, although global routing had used
+only 37% of Metal2 and Metal3, so its pins are crowded. After global
+routing its worst setup slack was
 +0.003 ns, on an input path through the pick of the lowest delivering
 lane (a chain over 32 lanes), so its RTL may need that pick built as a
 tree.
@@ -569,8 +572,8 @@ feature not yet built.
 - `make pnr` has passed on two units, the AXI4 master and the host port.
   The lane's fifth run had routed every net with no violation before the
   antenna repair, and was still routing around the 85 diodes that the
-  repair inserted when this was written. The check unit's first run is
-  in detailed routing, and the other units of the plan have not been laid
+  repair inserted when this was written. The check unit's first run was
+  stopped in detailed routing, and the other units of the plan have not been laid
   out (see Layout). `make synth` has not been run on this tree.
 - The top-level test on the synthesized netlist (`make netlist`) takes
   about an hour on a loaded machine. Its Verilator part built in 30
