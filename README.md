@@ -463,10 +463,11 @@ global routing in the same work folder (`make pnr PNR_UNITS=sjp_lane`
 on four shared cores). Detailed routing took 17 iterations and about
 100 minutes to go from 20,886 violations to none, with 1,827 mm of wire
 and 219,995 vias. The flow's antenna check then found 51 violations and
-inserted 85 diodes, and the incremental routing that follows had 28
-violations left after its ninth iteration, at about five minutes an
-iteration, when this was written. So the lane still has no checked
-result, and no timing after detailed routing.
+inserted 85 diodes, and the incremental routing that follows reached no
+violation again after 27 more iterations (another 90 minutes). A second
+antenna check found 6 violations and inserted 7 diodes, and the routing
+around those was running when this was written. So the lane still has
+no checked result, and no timing after detailed routing.
 
 ### Netlist simulation
 
@@ -570,9 +571,9 @@ feature not yet built.
   at 1,024 to 2,048 bits in both builds, and N at the top of its size
   runs at every size.
 - `make pnr` has passed on two units, the AXI4 master and the host port.
-  The lane's fifth run had routed every net with no violation before the
-  antenna repair, and was still routing around the 85 diodes that the
-  repair inserted when this was written. The check unit's first run was
+  The lane's fifth run had routed every net with no violation twice, before
+  and after the first antenna repair, and was routing around the second
+  repair's 7 diodes when this was written. The check unit's first run was
   stopped in detailed routing, and the other units of the plan have not been laid
   out (see Layout). `make synth` has not been run on this tree.
 - The top-level test on the synthesized netlist (`make netlist`) takes
