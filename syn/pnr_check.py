@@ -6,7 +6,8 @@ import sys
 SECTIONS = [
     "standard cells", "SRAM macros", "core area um2", "utilization percent",
     "unrouted signal nets", "worst max slack slow", "worst max slack fast",
-    "worst min slack slow", "worst min slack fast",
+    "worst min slack slow", "worst min slack fast", "worst recovery slack slow",
+    "worst recovery slack fast", "worst removal slack slow", "worst removal slack fast",
     "failing hold endpoints at SRAM macro inputs slow",
     "failing hold endpoints at SRAM macro inputs fast", "power grid VDD", "power grid VSS"
 ]
@@ -80,7 +81,7 @@ def check(work, unit):
                         "detailed route violation count")
     last_match(f"{logs}/5_2_route.log", r"DRT-0198\] Complete detail routing", "end of routing")
     slack = {(check, corner): number(values, f"worst {check} slack {corner}")
-             for check in ("max", "min") for corner in ("slow", "fast")}
+             for check in ("max", "min", "recovery", "removal") for corner in ("slow", "fast")}
     flow_setup = flow_worst_slack(f"{reports}/6_finish.rpt")
 
     failures = []
@@ -94,9 +95,10 @@ def check(work, unit):
         failures.append(f"{values['unrouted signal nets']} unrouted nets")
     if drc:
         failures.append(f"{drc} router DRC violations")
+    names = {"max": "setup", "min": "hold", "recovery": "recovery", "removal": "removal"}
     for (check, corner), value in slack.items():
         if value < 0:
-            failures.append(f"{'setup' if check == 'max' else 'hold'} slack {value} ns at {corner}")
+            failures.append(f"{names[check]} slack {value} ns at {corner}")
     for net in ("VDD", "VSS"):
         if values[f"power grid {net}"] != "connected":
             failures.append(f"{net} grid not connected")
@@ -107,6 +109,9 @@ def check(work, unit):
     print(f"pnr {unit} (large): worst setup slack slow {slack['max', 'slow']:+.3f} ns"
           f" (fast {slack['max', 'fast']:+.3f} ns), worst hold slack slow"
           f" {slack['min', 'slow']:+.3f} ns, fast {slack['min', 'fast']:+.3f} ns, DRC {drc}")
+    print(f"pnr {unit} (large): worst recovery slack slow {slack['recovery', 'slow']:+.3f} ns"
+          f" (fast {slack['recovery', 'fast']:+.3f} ns), worst removal slack slow"
+          f" {slack['removal', 'slow']:+.3f} ns, fast {slack['removal', 'fast']:+.3f} ns")
     return failures
 
 

@@ -55,6 +55,21 @@ foreach {corner check} {slow max fast max slow min fast min} {
   puts $report [format "%.3f" [worst_slack -corner $corner -$check]]
 }
 
+# reset release per corner
+# A corner whose asynchronous group holds no path reports none, which the
+# check rejects, because every unit has flip-flops with an asynchronous reset.
+foreach {check name} {max recovery min removal} {
+  foreach corner {slow fast} {
+    set worst none
+    foreach path_end [find_timing_paths -path_group asynchronous -path_delay $check \
+      -corner $corner -group_path_count 1] {
+      set worst [format "%.3f" [sta::time_sta_ui [$path_end slack]]]
+    }
+    puts $report "== worst $name slack $corner"
+    puts $report $worst
+  }
+}
+
 # hold at the SRAM macro inputs
 foreach corner {slow fast} {
   set worst 1e9
