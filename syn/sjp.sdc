@@ -28,10 +28,14 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.010 [all_outputs]
 
 # asynchronous reset
-# rst_n is asserted without regard to clk and released through the reset
-# synchronizer, so no path from the port is timed. The registers' recovery and
-# removal checks are timed from the synchronizer output instead.
+# The two flip-flops of the reset synchronizer (sync_stage of sjp_reset_sync)
+# take rst_n without regard to clk, which is their purpose, so only the paths
+# from rst_n to them are false.
+# Every other reset pin is timed for recovery and removal, from the
+# synchronizer in the top and from the rst_n port, with its port budget, in a
+# unit built alone.
 set reset_port [get_ports -quiet rst_n]
-if {[llength $reset_port] > 0} {
-  set_false_path -from $reset_port
+set reset_sync_flops [get_cells -quiet -hierarchical *sync_stage*]
+if {[llength $reset_port] > 0 && [llength $reset_sync_flops] > 0} {
+  set_false_path -from $reset_port -to $reset_sync_flops
 }
