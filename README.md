@@ -362,14 +362,24 @@ joins their VDD!, VDDARRAY! and VSS! pins on Metal4 through sparse Metal5
 stripes to the TopMetal1 stripes of the core grid. Hold is repaired after
 clock-tree synthesis with a 0.2 ns margin at both corners.
 
+The SDC has one timing exception, a false path from `rst_n` to the two
+flip-flops of the reset synchronizer, which take the reset without regard
+to the clock. In a unit laid out alone, `rst_n` is an input with the same
+delays as the others, so the recovery and removal checks of every
+flip-flop with an asynchronous reset are timed from that port at both
+corners. The block's own reset distribution, from the synchronizer through
+the top level to the units, is timed by no run, because the top level is
+not laid out and `make synth` leaves these checks out while the reset net
+is still unbuffered.
+
 After each run, `syn/pnr_report.tcl` times the final layout with its
 extracted parasitics at the slow and the fast corner and counts unrouted
 nets, and `syn/pnr_check.py` reads that report, the flow's final report,
 the router's DRC report and the global and detailed routing logs. It fails
 on an unrouted net, global routing overflow, a router DRC violation,
-negative setup or hold slack at either corner, a supply net that is not
-connected, and on a missing report, a missing section or a line it cannot
-parse. `make pnr PNR_UNITS=sjp_lane` lays out one unit.
+negative setup, hold, recovery or removal slack at either corner, a corner
+that has no recovery or removal path, a supply net that is not connected,
+and on a missing report, a missing section or a line it cannot parse. `make pnr PNR_UNITS=sjp_lane` lays out one unit.
 
 The block has about two million cells, so it is laid out as units. A unit
 made of identical parts is covered by one layout of the part and one of
@@ -378,7 +388,7 @@ the rest. `PNR_UNITS` in the Makefile lists the runs of the plan, and
 
 | Part of the block | Copies | Layout run | Status |
 | --- | --- | --- | --- |
-| lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | routed, not checked yet, see below |
+| lane (`sjp_lane`, two RAMs of eight SRAM macros) | 32 | `sjp_lane` | routed with the earlier SDC, not checked, see below |
 | host port | 1 | `sjp_host` | laid out, see below |
 | AXI4 master | 1 | `sjp_axi_master` | laid out, see below |
 | key store | 1 | `sjp_keystore` | not run |
@@ -395,8 +405,7 @@ The units marked "not run" are in the plan but have not been laid out,
 because a unit's run takes about an hour (the host port, 2,800 cells) to
 more than three hours (the lane) on the two to four shared cores it gets
 here, and there was no time left for them. The host port and the AXI4
-master were laid out on trees whose sources for them are the same as
-this tree's. The sequencer, the controller's job engine, the reverse
+master were laid out on this tree. The sequencer, the controller's job engine, the reverse
 converter, key setup and the context manager changed in this tree, so
 their layouts must be run on it. The check unit's first run was stopped
 in detailed routing, with 11,214 violations (nearly all Metal2 shorts and
@@ -411,20 +420,19 @@ placed blocks (the flow's hierarchical mode), which is not set up.
 
 ### Results
 
-| Module | Parameters | Cells | Core area | Utilization | Worst setup slack, slow | Worst hold slack, slow | Worst hold slack, fast | Router DRC violations | Measured by |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `sjp_axi_master` | LANES=32 CONTEXTS=16 MAX_BITS=4096 | 2,505 | 0.061 mm² | 55.6% | +2.219 ns | +0.323 ns | +0.185 ns | 0 | `make pnr PNR_UNITS=sjp_axi_master` |
-| `sjp_host` | LANES=32 CONTEXTS=16 MAX_BITS=4096 | 4,240 | 0.109 mm² | 56.5% | +2.475 ns | +0.361 ns | +0.182 ns | 0 | `make pnr PNR_UNITS=sjp_host` |
+| Module | Parameters | Cells | Core area | Utilization | Worst setup slack, slow | Worst hold slack, slow / fast | Worst recovery slack, slow / fast | Worst removal slack, slow / fast | Router DRC violations | Measured by |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `sjp_axi_master` | LANES=32 CONTEXTS=16 MAX_BITS=4096 | 2,519 | 0.061 mm² | 56.0% | +2.037 ns | +0.382 / +0.188 ns | +4.361 / +5.998 ns | +0.808 / +0.404 ns | 0 | `make pnr PNR_UNITS=sjp_axi_master` |
+| `sjp_host` | LANES=32 CONTEXTS=16 MAX_BITS=4096 | 4,214 | 0.109 mm² | 56.2% | +2.679 ns | +0.379 / +0.184 ns | +4.647 / +6.113 ns | +0.927 / +0.438 ns | 0 | `make pnr PNR_UNITS=sjp_host` |
 
 Cells are the logic cells of the final layout, hold buffers included and
 fill and decap cells left out, and utilization is their area (with any
-macros) over the core area. The AXI4 master also meets setup at the fast
-corner (+3.257 ns), every net is routed, and both supply nets are
-connected. The host port passed on its first run (setup slack +5.184 ns
-at the fast corner), after hold repair had inserted 694 buffers for 481
-endpoints, and detailed routing reached no violation in six iterations. Its first run stopped in hold repair after clock-tree synthesis,
-because the resizer may add hold buffers for only 20 percent of a unit's
-cells. Every input port reaches its flip-flops with the SDC's 0.2 ns
+macros) over the core area. Both units also meet setup at the fast
+corner (+3.188 ns for the AXI4 master, +5.261 ns for the host port), every
+net is routed, and both supply nets are connected. The first run of the
+host port, with the earlier settings, stopped in hold repair after
+clock-tree synthesis, because the resizer may add hold buffers for only
+20 percent of a unit's cells. Every input port reaches its flip-flops with the SDC's 0.2 ns
 minimum input delay against a propagated clock, so a small unit needs more
 than that, and `syn/repair.tcl` raises the limit to 60 percent.
 
@@ -467,7 +475,10 @@ inserted 85 diodes, and the incremental routing that follows reached no
 violation again after 27 more iterations (another 90 minutes). A second
 antenna check found 6 violations and inserted 7 diodes, and the routing
 around those was running when this was written. So the lane still has
-no checked result, and no timing after detailed routing.
+no checked result, and no timing after detailed routing. Every lane run
+and the check unit's run used an earlier SDC, whose false path from
+`rst_n` left out every recovery and removal check, so both units must be
+laid out again with this one.
 
 ### Netlist simulation
 
@@ -570,12 +581,15 @@ feature not yet built.
   `make test-long`, which has not been run on this tree. In CI they run
   at 1,024 to 2,048 bits in both builds, and N at the top of its size
   runs at every size.
-- `make pnr` has passed on two units, the AXI4 master and the host port.
-  The lane's fifth run had routed every net with no violation twice, before
-  and after the first antenna repair, and was routing around the second
-  repair's 7 diodes when this was written. The check unit's first run was
-  stopped in detailed routing, and the other units of the plan have not been laid
-  out (see Layout). `make synth` has not been run on this tree.
+- `make pnr` has passed on two units, the AXI4 master and the host port,
+  with recovery and removal timed. The lane's fifth run had routed every
+  net with no violation twice, before and after the first antenna repair,
+  and was routing around the second repair's 7 diodes when it was last
+  seen, and the check unit's first run was stopped in detailed routing.
+  Both ran with an earlier SDC that timed no reset release and must run
+  again. The other units of the plan have not been laid out (see
+  Layout). The reset distribution from the synchronizer to the units is
+  not timed by any run. `make synth` has not been run on this tree.
 - The top-level test on the synthesized netlist (`make netlist`) takes
   about an hour on a loaded machine. Its Verilator part built in 30
   minutes (2,100 processor-seconds) and ran in 22 minutes, and the
