@@ -100,8 +100,9 @@ Registers
 Registers are 32 bits wide at 4-byte aligned offsets in a 4 KB window.
 Byte strobes are ignored, so every write writes the whole register. A write
 to a read-only register or an unmapped offset is ignored with an OKAY
-response, and a read of an unmapped offset returns 0. The only error
-response is SLVERR on a push to a full command queue.
+response, and a read of an unmapped offset returns 0. Bits outside a
+register's fields are ignored on write and read 0. The only error response
+is SLVERR on a push to a full command queue.
 
 ============= ======== ====== ==================================================
 offset        name     access contents
@@ -147,8 +148,9 @@ and ZEROIZING 5.
 Interrupt
 ---------
 
-``irq`` is high while ``IRQ_STAT & IRQ_EN`` is not zero. It is a level
-output of a register and has no combinational path from any input.
+``irq`` is high while ``IRQ_STAT & IRQ_EN`` is not zero. It follows
+``IRQ_STAT & IRQ_EN`` one cycle later. It is a level output of a register
+and has no combinational path from any input.
 
 Commands
 --------
@@ -180,8 +182,9 @@ status        value meaning
 ============= ===== ========================================================
 OK            0     done (a job's result is written)
 ABORTED       1     the command was ended by an abort of its context
-NO_KEY        2     job on a context without an ACTIVE bank, or
-                    RSA_PRIVATE on a bank that holds a public key
+NO_KEY        2     RSA_PUBLIC or RSA_PRIVATE on a context without an
+                    ACTIVE bank, or RSA_PRIVATE on a bank that holds a
+                    public key
 KEY_INVALID   3     a key field or the bank check failed, or KEY_COMMIT
                     found no READY slot
 INPUT_RANGE   4     the input operand is not below N
@@ -230,8 +233,8 @@ written, whatever its status, the block overwrites with zeros the
 context's working vectors, their redundant store entries, the context's
 key store scratch words, and the temporaries and redundant script words
 of the three job slots that every context shares. The status is decided
-before this clear starts, and an abort accepted after that point does not
-change it.
+at the edge at which this clear starts, and an abort whose edge is at that
+edge or later does not change it.
 Before the completion of a KEY_LOAD is written, whatever its status, key
 setup overwrites its own working vectors with zeros in the same way. No
 port reads these memories.
@@ -339,9 +342,10 @@ The slot states change as follows.
 from         event                       to
 ============ =========================== ===================================
 EMPTY, READY KEY_LOAD starts on it       LOADING
-LOADING      load passes every check     READY (with its completion,
-                                         after the clear of its working
-                                         vectors)
+LOADING      load passes every check     READY (when the clear of its
+                                         working vectors is done, and its
+                                         completion follows in its
+                                         context's order)
 LOADING      load fails                  EMPTY (key setup clears every word
                                          of the slot before it reports)
 LOADING      load is aborted             ZEROIZING
@@ -363,12 +367,14 @@ which they finish is free.
   earlier job of its context has issued, the context has no running job,
   no earlier KEY_COMMIT of the context is still waiting, and READY is 1.
   At issue it pins the ACTIVE bank and uses only that bank until it ends,
-  even if a commit replaces it meanwhile. If there is no ACTIVE bank it
-  completes NO_KEY at once.
-* A KEY_LOAD does not hold back later jobs or commits. It starts when
+  even if a commit replaces it meanwhile. An RSA_PUBLIC or RSA_PRIVATE
+  without an ACTIVE bank completes NO_KEY at once. An unknown opcode
+  completes BAD_COMMAND, with or without a bank.
+* A KEY_LOAD does not hold back later jobs of its context. It starts when
   every earlier KEY_LOAD and KEY_COMMIT of its context has finished, the
   context's shadow slot is EMPTY or READY, and no other load is running
-  (a load runs until its completion is written).
+  (a load runs until the clear of its working vectors is done, even if its
+  completion then waits behind earlier commands of its context).
   Of the loads able to start, the oldest pushed starts first. A load into
   a READY slot replaces the staged key.
 * A KEY_COMMIT takes effect when every earlier command of its context has
@@ -392,9 +398,11 @@ Abort
 
 A write of ABORT with context ``c`` ends the commands of ``c`` that were
 pushed before the write and have not taken effect. A command has taken
-effect when it has finished (a job or load that completed, a commit that
-swapped or failed). Such commands keep their status. Every other command
-pushed before the abort completes ABORTED. In detail:
+effect when it has finished (a job that ended, a load whose clear is
+done, even while its completion waits, or a commit that swapped or
+failed). `Requests in the same cycle`_ gives the edge at which each ends.
+Such commands keep their status. Every other command pushed before the
+abort completes ABORTED. In detail:
 
 * A waiting job, load or commit completes ABORTED.
 * A running job stops at its next Montgomery-product boundary. Its
@@ -454,7 +462,7 @@ table says so.
    * - the abort's edge and a job issue, a commit swap or a load start of the aborted context
      - the abort wins. The command has not taken effect, so it completes ABORTED, and the commit does not swap.
    * - the abort's edge and the end of a running job or load of the aborted context
-     - the job or load has taken effect and keeps its status. A load that ended OK leaves its slot READY.
+     - the job or load has taken effect and keeps its status, and an abort at any earlier edge ends it ABORTED. A job that writes a result ends at the third edge after the response of its last result burst is taken, so an abort up to two edges after that response ends it ABORTED with its result written. An RSA_PRIVATE on a private key that writes nothing ends at the edge at which its status is decided, which no port shows, and its completion follows the clear of its working vectors. Any other job ends four edges before its completion enters the completion queue, and one that completes at issue (BAD_COMMAND, or NO_KEY without an ACTIVE bank) two edges before, if the queue has room and no earlier completion waits. A load ends at the edge at which its slot becomes READY, so a BANK[c] read taken at the next edge is the first to return READY, and a load that ended OK leaves its slot READY.
    * - a push and an abort of the same context
      - never meet, because both are register writes. A command whose push took effect before the ABORT write is aborted, and one pushed after it runs normally.
    * - completions of two contexts ready at one edge
@@ -477,3 +485,12 @@ sequence of Montgomery products whose number depends only on ``ebits``, so
 its lane time does not depend on the bits of e or on the input. An
 RSA_PRIVATE job runs a fixed sequence set by ``S`` and ``ebits``, so its
 lane time does not depend on dp, dq or the input either.
+
+The conversions into and out of residues take a fixed number of cycles
+too, whatever the values converted. When no other context has work and
+every handshake on both AXI ports completes in the same cycles, a job that
+completes OK therefore takes the same number of cycles from push to
+completion for every input and every e, dp and dq of the same lengths.
+That number is set by the opcode, ``S``, ``ebits`` and the operand and
+result addresses. Wait states on either port and other contexts' work
+lengthen it.
