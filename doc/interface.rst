@@ -101,8 +101,9 @@ Registers are 32 bits wide at 4-byte aligned offsets in a 4 KB window.
 Byte strobes are ignored, so every write writes the whole register. A write
 to a read-only register or an unmapped offset is ignored with an OKAY
 response, and a read of an unmapped offset returns 0. Bits outside a
-register's fields are ignored on write and read 0. The only error response
-is SLVERR on a push to a full command queue.
+register's fields are ignored on write and read 0, and a write-only
+register reads 0. The only error response is SLVERR on a push to a full
+command queue.
 
 ============= ======== ====== ==================================================
 offset        name     access contents
@@ -369,7 +370,7 @@ which they finish is free.
   At issue it pins the ACTIVE bank and uses only that bank until it ends,
   even if a commit replaces it meanwhile. An RSA_PUBLIC or RSA_PRIVATE
   without an ACTIVE bank completes NO_KEY at once. An unknown opcode
-  completes BAD_COMMAND, with or without a bank.
+  completes BAD_COMMAND, with or without an ACTIVE bank.
 * A KEY_LOAD does not hold back later jobs of its context. It starts when
   every earlier KEY_LOAD and KEY_COMMIT of its context has finished, the
   context's shadow slot is EMPTY or READY, and no other load is running
@@ -462,7 +463,7 @@ table says so.
    * - the abort's edge and a job issue, a commit swap or a load start of the aborted context
      - the abort wins. The command has not taken effect, so it completes ABORTED, and the commit does not swap.
    * - the abort's edge and the end of a running job or load of the aborted context
-     - the job or load has taken effect and keeps its status, and an abort at any earlier edge ends it ABORTED. A job that writes a result ends at the third edge after the response of its last result burst is taken, so an abort up to two edges after that response ends it ABORTED with its result written. An RSA_PRIVATE on a private key that writes nothing ends at the edge at which its status is decided, which no port shows, and its completion follows the clear of its working vectors. Any other job ends four edges before its completion enters the completion queue, and one that completes at issue (BAD_COMMAND, or NO_KEY without an ACTIVE bank) two edges before, if the queue has room and no earlier completion waits. A load ends at the edge at which its slot becomes READY, so a BANK[c] read taken at the next edge is the first to return READY, and a load that ended OK leaves its slot READY.
+     - the job or load has taken effect and keeps its status, and an abort at any earlier edge ends it ABORTED. A job that writes a result ends at the third edge after the response of its last result burst is taken (``m_axi_bvalid`` and ``m_axi_bready`` high), and an abort up to two edges after that response ends it ABORTED with its result written. An RSA_PRIVATE on a private key that writes nothing ends at the edge at which its status is decided, which no port shows, and its completion follows the clear of its working vectors. Any other job ends four edges before its completion enters the completion queue, if the queue has room and no earlier completion waits. A job that completes at issue (BAD_COMMAND, or NO_KEY without an ACTIVE bank) ends one edge after its issue, which is two edges before its completion enters the queue under the same condition. A load that passes its checks ends at the edge at which its slot becomes READY. A BANK[c] read taken at the next edge is the first to return READY, and the slot stays READY.
    * - a push and an abort of the same context
      - never meet, because both are register writes. A command whose push took effect before the ABORT write is aborted, and one pushed after it runs normally.
    * - completions of two contexts ready at one edge
@@ -487,10 +488,9 @@ RSA_PRIVATE job runs a fixed sequence set by ``S`` and ``ebits``, so its
 lane time does not depend on dp, dq or the input either.
 
 The conversions into and out of residues take a fixed number of cycles
-too, whatever the values converted. When no other context has work and
-every handshake on both AXI ports completes in the same cycles, a job that
-completes OK therefore takes the same number of cycles from push to
-completion for every input and every e, dp and dq of the same lengths.
-That number is set by the opcode, ``S``, ``ebits`` and the operand and
-result addresses. Wait states on either port and other contexts' work
-lengthen it.
+too, whatever the values converted. With no other command outstanding and
+the same wait states on both AXI ports, a job that completes OK therefore
+takes the same number of cycles from its push to its completion entering
+the queue for any input and any e, dp and dq of the same lengths. That
+number is set by the opcode, ``S``, ``ebits`` and the operand and result
+addresses. Wait states and the work of other commands lengthen it.

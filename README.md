@@ -96,10 +96,10 @@ mutant from the objects of the `make test` model of its test, so both
 come after it. `make synth`, `make pnr`, `make netlist` and `make
 test-long` are not part of CI.
 
-A clean-clone `.ci/run` of this tree with an empty HOME and `JOBS=6`
-took 3,918 s (65 minutes) on six cores that two layout runs shared, and
-CI's own run of the previous submission took 2,423 s (40 minutes) on
-eight cores. It does not fit two cores (see Known issues).
+A clean-clone `.ci/run` of this tree with an empty HOME and `JOBS=4`
+took 2,942 s (49 minutes) on a machine of eight cores that three layout
+runs and two scratch model builds shared, and CI's own run of the
+previous submission took 2,752 s (46 minutes) on eight cores. It does not fit two cores (see Known issues).
 
 `make test-long` runs the tests of `dv/tests_long.list`. Each repeats a
 case that a CI test already shows, at a cost that CI on two cores
@@ -560,11 +560,15 @@ feature not yet built.
   loads 2,048-bit private keys over and over (see Measured results), so
   the cost is within the targets but not zero.
 - `.ci/run` does not fit two cores: it needs more than CI's 120-minute
-  limit there, let alone 90 minutes. The clean-clone run of this tree
-  with `JOBS=6` (on six cores shared with two layout runs) spent 4,776
-  processor-seconds building the 18 models and 9,373 running the 143
-  tests, formal took about 670 more and mutants up to 2,300 (389 s on
-  six cores), about 17,000 in all, so two cores need about 145 minutes. A 2-core
+  limit there, let alone 90 minutes. A clean-clone run of the previous
+  tree with `JOBS=6` (on six cores shared with two layout runs) spent
+  4,776 processor-seconds building the 18 models and 9,373 running the
+  143 tests, formal took about 670 more and mutants up to 2,300 (389 s on
+  six cores), about 17,000 in all, so two cores need about 145 minutes.
+  The clean-clone run of this tree with `JOBS=4` on a less loaded machine
+  spent 3,653 on the builds and 5,576 on the runs, and mutants took 231 s
+  on four cores, so the figure depends much on the load, and a 2-core run
+  of this tree has not been made. A 2-core
   run (`taskset -c 6,7`, `JOBS=2`, empty HOME) of a tree from earlier in
   the same work took 57 minutes to build its models (4,358
   processor-seconds, before the runtime objects were shared) and had run
@@ -601,6 +605,15 @@ feature not yet built.
   `seq_large`), above 340. The 340-cycle target is met by the products of
   an RSA_PUBLIC job (315.5 cycles), whose ladder offers two independent
   products per step, and that is the figure listed above.
+- The top-level model stops at its first clock edge with Verilator seeds
+  4 and 5 (`+verilator+seed+4`, small build, seen while measuring job
+  times outside the suite), on the AXI4 master checker's assertion that
+  the master is quiet in the first cycle after reset. The testbench holds
+  `rst_n` low from time 0, so no falling edge reaches the flip-flops
+  before that clock edge, and their random initial state is still
+  visible there. The seeds of `dv/tests.list` do not show it. It has not
+  been investigated further, so a fault in the reset of the block is not
+  ruled out.
 - A job of a small size class running beside jobs of a large class gets
   its products at the round-robin rate of the lane arbiter, one product
   per slot in turn, so its short products wait behind the long ones and
