@@ -9,7 +9,7 @@ module tb_sjp_top;
   parameter int MAX_BITS = 4096;
 
   logic clk = 0;
-  logic rst_n = 0;
+  logic rst_n = 1;
   longint unsigned cycle = 0;
   longint unsigned cycle_limit = 20_000_000;
   int reset_cycles = 0;
@@ -19,6 +19,11 @@ module tb_sjp_top;
   logic sampled_high_thrice;
 
   always #5 clk = ~clk;
+
+  // Reset falls at 1 ns rather than starting low. A level held from time 0
+  // has no falling edge, so the flip-flops would keep their random initial
+  // state until the first clock edge and the checkers would see it.
+  initial #1 rst_n = 0;
 
   sjp_axil_if host_if (
       .clk  (clk),
