@@ -96,10 +96,10 @@ mutant from the objects of the `make test` model of its test, so both
 come after it. `make synth`, `make pnr`, `make netlist` and `make
 test-long` are not part of CI.
 
-A clean-clone `.ci/run` of this tree with an empty HOME and `JOBS=4`
-took 2,942 s (49 minutes) on a machine of eight cores that three layout
-runs and two scratch model builds shared, and CI's own run of the
-previous submission took 2,752 s (46 minutes) on eight cores. It does not fit two cores (see Known issues).
+A clean-clone `.ci/run` of this tree with an empty HOME and `JOBS=8`
+took 1,581 s (26 minutes) on eight cores that nothing else used, and
+CI's own run of the previous submission took 2,752 s (46 minutes) on
+eight cores. It does not fit two cores (see Known issues).
 
 `make test-long` runs the tests of `dv/tests_long.list`. Each repeats a
 case that a CI test already shows, at a cost that CI on two cores
@@ -115,11 +115,14 @@ cannot carry. It has not been run on this tree.
 
 `dv/tests.list` names every test, and `make test` builds each with
 Verilator and runs it with assertions on, from random initial state, on a
-fixed seed, and writes its coverage data. The list has 143 tests, and all
+fixed seed, and writes its coverage data. The list has 144 tests, and all
 of them passed in the clean-clone `.ci/run` of this tree, with lint,
 elab, coverage, formal and mutants passing too. `dv/known_failures.list`
 is empty. The bound checkers in `dv/checkers/` hold the concurrent assertions of
-every unit.
+every unit. The top-level testbench drops `rst_n` at 1 ns rather than
+holding it low from time 0, so that the falling edge clears the random
+state at once, and `top_small_rsa_public_1024_seed4` runs on a seed whose
+reset synchronizer starts released.
 
 - Unit testbenches for the lane array, the sequencer with the lane array,
   key setup with the lanes, sequencer and key store (public and private
@@ -180,7 +183,7 @@ every unit.
 - `make coverage` merges the data of every passing test and requires 90%
   of the line points and of the branch points of the RTL, after the
   exclusions in `dv/coverage_exclusions.list`, and every cover point in
-  the data and in `dv/testplan.rst` hit. The data of the 143 tests of
+  the data and in `dv/testplan.rst` hit. The data of the 144 tests of
   this tree's clean-clone run measured 98.9% of the line points and
   98.8% of the branch points, and hit all 52 cover points.
 - `dv/mutants.tsv` lists 30 deliberate one-line faults, which
@@ -565,10 +568,10 @@ feature not yet built.
   4,776 processor-seconds building the 18 models and 9,373 running the
   143 tests, formal took about 670 more and mutants up to 2,300 (389 s on
   six cores), about 17,000 in all, so two cores need about 145 minutes.
-  The clean-clone run of this tree with `JOBS=4` on a less loaded machine
-  spent 3,653 on the builds and 5,576 on the runs, and mutants took 231 s
-  on four cores, so the figure depends much on the load, and a 2-core run
-  of this tree has not been made. A 2-core
+  The clean-clone run of this tree with `JOBS=8` on an otherwise idle
+  machine spent 2,878 on the builds and 5,265 on the 144 runs, and
+  mutants took 139 s on eight cores, so the figure depends much on the
+  load, and a 2-core run of this tree has not been made. A 2-core
   run (`taskset -c 6,7`, `JOBS=2`, empty HOME) of a tree from earlier in
   the same work took 57 minutes to build its models (4,358
   processor-seconds, before the runtime objects were shared) and had run
@@ -605,15 +608,6 @@ feature not yet built.
   `seq_large`), above 340. The 340-cycle target is met by the products of
   an RSA_PUBLIC job (315.5 cycles), whose ladder offers two independent
   products per step, and that is the figure listed above.
-- The top-level model stops at its first clock edge with Verilator seeds
-  4 and 5 (`+verilator+seed+4`, small build, seen while measuring job
-  times outside the suite), on the AXI4 master checker's assertion that
-  the master is quiet in the first cycle after reset. The testbench holds
-  `rst_n` low from time 0, so no falling edge reaches the flip-flops
-  before that clock edge, and their random initial state is still
-  visible there. The seeds of `dv/tests.list` do not show it. It has not
-  been investigated further, so a fault in the reset of the block is not
-  ruled out.
 - A job of a small size class running beside jobs of a large class gets
   its products at the round-robin rate of the lane arbiter, one product
   per slot in turn, so its short products wait behind the long ones and
