@@ -419,10 +419,11 @@ abort completes ABORTED. In detail:
   zeroized and becomes EMPTY. It completes ABORTED once that is done.
 * The ACTIVE slot and a READY slot are kept.
 
-Commands pushed after the abort run normally, after the aborted ones have
-drained. Completions of an aborted context still come in push order. No
-other context is affected beyond the time it gains on the shared lanes.
-An abort of a context with nothing outstanding does nothing.
+Commands pushed after the abort follow `Command order`_, so a job among
+them issues once the aborted job has drained. Completions of an aborted
+context still come in push order. No other context is affected beyond the
+time it gains on the shared lanes. An abort of a context with nothing
+outstanding does nothing.
 
 Requests in the same cycle
 --------------------------
@@ -463,7 +464,7 @@ table says so.
    * - the abort's edge and a job issue, a commit swap or a load start of the aborted context
      - the abort wins. The command has not taken effect, so it completes ABORTED, and the commit does not swap.
    * - the abort's edge and the end of a running job or load of the aborted context
-     - the job or load has taken effect and keeps its status, and an abort at any earlier edge ends it ABORTED. A job that writes a result ends at the third edge after the response of its last result burst is taken (``m_axi_bvalid`` and ``m_axi_bready`` high), and an abort up to two edges after that response ends it ABORTED with its result written. An RSA_PRIVATE on a private key that writes nothing ends at the edge at which its status is decided, which no port shows, and its completion follows the clear of its working vectors. Any other job ends four edges before its completion enters the completion queue, if the queue has room and no earlier completion waits. A job that completes at issue (BAD_COMMAND, or NO_KEY without an ACTIVE bank) ends one edge after its issue, which is two edges before its completion enters the queue under the same condition. A load that passes its checks ends at the edge at which its slot becomes READY. A BANK[c] read taken at the next edge is the first to return READY, and the slot stays READY.
+     - the job or load has taken effect and keeps its status, and an abort at any earlier edge ends it ABORTED. A job that writes a result ends at the third edge after the response of its last result burst is taken (``m_axi_bvalid`` and ``m_axi_bready`` high), and an abort up to two edges after that response ends it ABORTED with its result written. An RSA_PRIVATE on a private key that writes nothing ends at the edge at which its status is decided, which no port shows, and its completion follows the clear of its working vectors. Any other job ends four edges before its completion enters the completion queue, if the queue has room and no earlier completion waits. A job that completes at issue (BAD_COMMAND, or NO_KEY without an ACTIVE bank) ends one edge after its issue, which is two edges before its completion enters the queue under the same condition. A load ends at the edge at which its slot becomes READY, or EMPTY if it fails. A BANK[c] read taken at the next edge is the first to return that state, and the slot keeps it.
    * - a push and an abort of the same context
      - never meet, because both are register writes. A command whose push took effect before the ABORT write is aborted, and one pushed after it runs normally.
    * - completions of two contexts ready at one edge
@@ -488,9 +489,10 @@ RSA_PRIVATE job runs a fixed sequence set by ``S`` and ``ebits``, so its
 lane time does not depend on dp, dq or the input either.
 
 The conversions into and out of residues take a fixed number of cycles
-too, whatever the values converted. With no other command outstanding and
-the same wait states on both AXI ports, a job that completes OK therefore
-takes the same number of cycles from its push to its completion entering
-the queue for any input and any e, dp and dq of the same lengths. That
-number is set by the opcode, ``S``, ``ebits`` and the operand and result
-addresses. Wait states and the work of other commands lengthen it.
+too, whatever the values converted. With no other command outstanding, no
+bank being zeroized and the same wait states on both AXI ports, a job that
+completes OK therefore takes the same number of cycles from its push to
+its completion entering the queue for any input and any e, dp and dq of
+the same lengths. That number is set by the opcode, ``S``, ``ebits`` and
+the operand and result addresses. Wait states, the zeroization of a
+retired bank and the work of other commands lengthen it.
